@@ -1,0 +1,1325 @@
+Tetrad-MBIST interface specification
+====================================
+
+Tetrad-MBIST tests, diagnoses and repairs the SRAMs of a lane-sliced vector tile. A tester talks to it
+only in packets, through an IEEE 1149.1 TAP or a 32-bit parallel test port. Every command is answered
+by exactly one response packet on the port that carried it, except scan data packets that pass their
+checks, which are posted. This note defines everything that is seen at the ports, in packets and in the
+TAP. The encodings are also given in the RTL package ``tmb_pkg`` and the C header
+``include/tmb_regs.h``, which must agree with this note.
+
+Builds
+------
+
+A build fixes the number of nodes and the four array slots of a node. Every node serves the same four
+arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of node ``a div 4``.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - build
+     - nodes (lanes K)
+     - arrays
+     - scan chains
+     - shift vector words
+     - reset budget
+   * - large
+     - 16
+     - 64
+     - 128
+     - 4
+     - 2048
+   * - small
+     - 4
+     - 16
+     - 32
+     - 1
+     - 512
+
+.. list-table:: Array slots
+   :header-rows: 1
+
+   * - build
+     - slot
+     - ports
+     - depth
+     - width
+     - read latency
+     - register-file bank
+   * - large
+     - 0
+     - 1R1W
+     - 64
+     - 64
+     - 1
+     - 0
+   * - large
+     - 1
+     - 1R1W
+     - 64
+     - 64
+     - 1
+     - 1
+   * - large
+     - 2
+     - single
+     - 4096
+     - 144
+     - 2
+     - no
+   * - large
+     - 3
+     - single
+     - 256
+     - 16
+     - 1
+     - no
+   * - small
+     - 0
+     - 1R1W
+     - 64
+     - 32
+     - 1
+     - 0
+   * - small
+     - 1
+     - 1R1W
+     - 64
+     - 32
+     - 1
+     - 1
+   * - small
+     - 2
+     - single
+     - 1024
+     - 72
+     - 2
+     - no
+   * - small
+     - 3
+     - 1R1W
+     - 128
+     - 16
+     - 2
+     - no
+
+Depths are powers of two. Every array has two spare rows and two spare columns. The register file has
+32 vector registers of 64 elements (large) or 16 elements (small), split over K lanes and two banks.
+
+Clocks and resets
+-----------------
+
+There are two clocks. ``clk`` runs the whole block except the TAP, at 425 MHz. ``tck`` runs the TAP, at up
+to 50 MHz, asynchronous to ``clk``.
+
+.. list-table:: Resets
+   :header-rows: 1
+
+   * - reset
+     - what it resets
+     - what the rest of the block sees
+   * - ``trst_n`` low, or the TAP entering Test-Logic-Reset
+     - TAP controller, IR (to IDCODE), the TCK sides of the crossing
+     - The TAP port's framer drops a partial packet (counted in ``reset_drops``), returns to hunt and
+       expects sequence 0 with no previous packet. The clk sides of both TAP FIFOs are flushed. The
+       TAP port's epoch advances, so responses queued or in flight for the TAP are dropped. Running
+       tests, the parallel port and every other state are untouched.
+   * - ``rst_n`` low
+     - everything on ``clk``, then boot
+     - The TCK sides of both TAP FIFOs are flushed through a handshake. PACKET reports not ready until
+       both sides are empty and boot is done. IDCODE, BYPASS and STATUS keep working.
+
+``rst_n`` is synchronized inside the block (asynchronous assertion, synchronous release). No port
+accepts a word while the logic behind it is in reset or booting: ``port_in_ready`` is low and PACKET's
+``in_ready`` is captured as 0. Boot runs after every core reset and ends with ``boot_done`` high. Control
+state is reset, and array contents are not.
+
+Top-level ports
+---------------
+
+``A`` is the number of arrays and ``N`` the number of nodes of the build.
+
+.. list-table:: Ports of ``tmb_top``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock, core reset (active low)
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``
+     - in
+     - 1
+     - IEEE 1149.1 TAP
+   * - ``tdo``, ``tdo_enable``
+     - out
+     - 1
+     - TAP output, changing on the falling edge of TCK, enabled in Shift-IR and Shift-DR
+   * - ``port_in_valid``, ``port_in_data``, ``port_in_ready``
+     - in, in, out
+     - 1, 32, 1
+     - parallel test port input on ``clk``; a word moves when valid and ready are high
+   * - ``port_out_valid``, ``port_out_data``, ``port_out_ready``
+     - out, out, in
+     - 1, 32, 1
+     - parallel test port output on ``clk``; valid and data are held until ready
+   * - ``func_read``, ``func_read_addr``
+     - in
+     - A, A x 12
+     - functional read of array a
+   * - ``func_read_data``
+     - out
+     - A x 144
+     - functional read data, after the array's read latency
+   * - ``func_write``, ``func_write_addr``, ``func_write_data``
+     - in
+     - A, A x 12, A x 144
+     - functional write of array a
+   * - ``test_active``
+     - out
+     - A
+     - array a is taken by a test and ignores functional requests
+   * - ``scan_clk``, ``scan_enable``
+     - out
+     - N
+     - gated scan clock and scan enable of node n
+   * - ``scan_in``
+     - out
+     - N x 8
+     - data to the inputs of the node's 8 chains
+   * - ``scan_out``
+     - in
+     - N x 8
+     - data from the outputs of the node's 8 chains
+   * - ``fuse_clk``, ``fuse_select``, ``fuse_data_out``
+     - out
+     - 1
+     - fuse macro serial interface
+   * - ``fuse_data_in``, ``fuse_busy``
+     - in
+     - 1
+     - fuse macro serial data and busy
+   * - ``boot_done``, ``boot_error``
+     - out
+     - 1
+     - boot has finished, and whether it failed
+   * - ``irq_done``, ``irq_fail``
+     - out
+     - 1
+     - level: some array is done, some array has failed, since its last CLEAR_STATUS
+
+Functional accesses use the array's repaired view (below), so a repaired array behaves as a good one.
+While ``test_active`` is high, functional reads return zero and functional writes are ignored. Address
+bits above the array's address width and data bits above its width are ignored on inputs and zero on
+outputs.
+
+Packets
+-------
+
+Every packet is a sequence of 32-bit words.
+
+.. list-table:: Packet words
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - sync word ``0x7E4DB15A``
+   * - 1
+     - route word
+   * - 2
+     - command word
+   * - 3 .. 2+L
+     - payload, L words
+   * - 3+L
+     - CRC-32 (IEEE 802.3) over words 1 to 2+L, each word taken least significant byte first, so
+       zlib's ``crc32`` over those bytes gives it
+
+.. list-table:: Route word
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 31
+     - broadcast
+     - 1 selects the nodes in the node mask
+   * - 30:26
+     - dest
+     - unicast node 0 .. N-1, or 31 for the root; zero when broadcast is 1
+   * - 25:10
+     - node mask
+     - bit n selects node n when broadcast is 1; zero otherwise
+   * - 9:6
+     - slot mask
+     - bit s selects array slot s of each addressed node
+   * - 5:0
+     - reserved
+     - zero
+
+.. list-table:: Command word
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 31:24
+     - opcode
+     - bit 31 is the response bit, zero in requests
+   * - 23:15
+     - length
+     - payload length L in words, 0 to 256
+   * - 14:7
+     - seq
+     - sequence number
+   * - 6:4
+     - reserved
+     - zero
+   * - 3:0
+     - status
+     - zero in requests, the status code in responses
+
+Payloads are at most 32 words for commands, 256 for scan data and 64 for responses, so the longest
+packet is 260 words.
+
+A response has the same format. Its command word carries the request's opcode with the response bit
+set, the request's sequence number, the payload length and a status code. Its route word names the
+answering node in ``dest`` (broadcast 0, node mask 0, slot mask echoed), or the root (dest 31, the
+other fields zero), or for a merged multicast response has broadcast 1, dest 0, the responder bitmap in
+the node mask and the slot mask echoed.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - OK
+     - executed
+   * - 1
+     - DUPLICATE
+     - the sequence number of the previous accepted packet; already executed, not executed again
+   * - 2
+     - CRC_ERROR
+     - CRC mismatch
+   * - 3
+     - HEADER_ERROR
+     - reserved bit set, response bit set, unknown opcode, or length over the opcode's limit
+   * - 4
+     - SEQ_ERROR
+     - unexpected sequence number
+   * - 5
+     - ADDR_ERROR
+     - destination, mask or port not allowed for the opcode
+   * - 6
+     - TIMEOUT
+     - the gap between two words of the packet exceeded the idle limit
+   * - 7
+     - STATE_ERROR
+     - the command is not valid in the state of its target
+   * - 8
+     - PARAM_ERROR
+     - a payload field is out of range
+   * - 9
+     - BUDGET_ERROR
+     - the power budget does not allow it
+   * - 10
+     - NOT_SUPPORTED
+     - the function is not present in this release
+   * - 11
+     - NODE_ERROR
+     - merged response in which at least one node reported an error
+   * - 12
+     - FUSE_ERROR
+     - fuse programming, verification or boot failed
+   * - 13
+     - CHAIN_ERROR
+     - the repair chain check failed
+
+Ingress
+-------
+
+Each port has its own framer, so a TAP reset or garbage on one port never touches the other. A framer
+takes at most one word per clock.
+
+Hunt and header
+~~~~~~~~~~~~~~~
+
+While hunting, the framer compares every word with the sync word. Words thrown away while hunting are
+counted in ``hunt_discards`` and have no other effect. After a sync word the next two words are the
+route and command words. The header check fails if a reserved bit or the response bit is set, the
+opcode is unknown, the length exceeds the opcode's limit, or a scan data packet has a length of zero or
+one that is not a multiple of the build's shift vector size. A header failure counts in
+``header_errors``, sends one HEADER_ERROR response and restarts hunting at the word after the false
+sync, so a sync word in the route or command word is found.
+
+Checks after the CRC word
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The framer computes the CRC 32 bits per clock. Command packets are stored whole in the framer and leave
+it only after every check has passed. The checks are made in this order, and the first failure decides
+the response:
+
+1. CRC: the CRC word must match (``crc_errors``, CRC_ERROR).
+2. Sequence: the sequence number must equal the port's expected value. The expected value is 0 after
+   every reset of the port and advances by one (modulo 256) on each accepted packet only. A packet
+   whose number equals the expected value minus one is a duplicate when the port has accepted a packet
+   since its last reset (``duplicates``, DUPLICATE). Any other number is a sequence error
+   (``seq_errors``, SEQ_ERROR). After a reset, number 255 is therefore a sequence error.
+3. Address (``addr_errors``, ADDR_ERROR): a unicast dest must be a node of the build or 31. Root opcodes
+   need dest 31 and broadcast 0, and node opcodes must not use dest 31. With broadcast 1, dest must be
+   0, the node mask must be non-zero and name only existing nodes, and the opcode must allow multicast.
+   With broadcast 0 the node mask must be zero. The slot mask must follow the opcode's rule (zero, at
+   least one, or exactly one slot), and root opcodes need a zero slot mask. Scan data is an address
+   error on the TAP port.
+
+A packet that fails a check has no effect except the increment of its counter and one error response
+from the framer (route word of the root, command word with the received opcode and sequence number,
+length 0, the status). A packet that passes is counted in ``accepted`` and executed.
+
+Scan data packets
+~~~~~~~~~~~~~~~~~
+
+Scan data packets (opcode SCAN_DATA) come only from the parallel port and are cut-through. Their
+sequence and address are checked on the header. If both pass, the payload is forwarded as it arrives
+and the packet's last flit carries the verdict: pass, CRC fail or aborted. Nodes shift a packet only
+after its verdict says pass. The expected sequence number advances at the tail, and only on pass. A
+scan packet that fails a header-time check has its payload dropped in the framer and is answered at its
+end (CRC_ERROR if its CRC also failed, otherwise the header-time error). A scan packet that passes has
+no response. One that fails its CRC after its start has left is answered with CRC_ERROR.
+
+Giving up a packet
+~~~~~~~~~~~~~~~~~~
+
+The idle limit gives up a packet when the gap between two of its words exceeds ``limit`` clocks. It is
+enabled separately for scan data packets (on after reset) and for command packets (off after reset). A
+given-up packet counts in ``timeouts`` and is answered with TIMEOUT. A reset of the port also gives up a
+partial packet, counted in ``reset_drops`` with no response. A given-up scan packet whose start has left
+the framer ends with an aborted tail, so no path is left open.
+
+Egress reservations and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port has an egress buffer of 128 words. When a framer accepts a header it reserves room for the
+packet's largest response plus four words (sync, route, command and CRC), and it takes no further word
+until the reservation is granted. A header error reserves four words. The reservation is released when
+the response is queued, or at the tail of a scan packet that passed. So the egress never refuses a
+response, and the ring never waits on a slow or stopped reader. A reader that stops reading stalls only
+its own port's input.
+
+Each port has a 2-bit epoch, advanced by each reset of that port alone (the TAP reset). Packets are
+tagged with their port's epoch when they are injected into the ring or root controller, and responses
+whose epoch is no longer current are dropped at the egress and counted in ``stale_drops``.
+
+Injection, fences and multicast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Accepted packets of the two ports are injected whole, alternating between the ports when both wait.
+The order between the ports is otherwise free. Root commands (dest 31) go to the root controller and
+every other packet to the ring.
+
+A root command is a fence for the whole block. It waits until every ring command already injected from
+either port has been answered, and no ring packet is injected from either port while it waits or runs.
+So a fuse program follows earlier repair-register writes, and a budget change follows earlier starts.
+Scan data packets are posted. They travel the whole ring and return to the root, which counts their
+tails.
+
+A multicast command is delivered to every node of its mask. Each node answers it with a node response,
+and the root merges them into one response when every node of the mask has answered. The merge table
+has 8 entries, and injection holds a multicast while the table is full. The merged response has
+length 3.
+
+.. list-table:: Merged response payload
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - bits 31:16 error bitmap (nodes whose status was not OK), bits 15:0 responder bitmap
+   * - 1
+     - OR of the nodes' flag words
+   * - 2
+     - sum of the nodes' count words
+
+The merged status is OK when the error bitmap is zero and NODE_ERROR otherwise. Responses from one node
+come back in its command order. Responses from different nodes may arrive in any order and are matched
+by sequence number.
+
+Commands
+--------
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - opcode
+     - name
+     - target
+     - multicast
+     - slot mask
+     - payload words
+     - response payload words
+   * - 0x01
+     - NOP
+     - node
+     - yes
+     - zero
+     - 0
+     - 2
+   * - 0x02
+     - ECHO
+     - node
+     - no
+     - zero
+     - 0 to 32
+     - same as the request
+   * - 0x10
+     - CONFIG_ALG
+     - node
+     - yes
+     - zero
+     - 2 to 17
+     - 2
+   * - 0x11
+     - START
+     - node
+     - yes
+     - at least one
+     - 2
+     - 2
+   * - 0x12
+     - STOP
+     - node
+     - yes
+     - at least one
+     - 0
+     - 2
+   * - 0x13
+     - RESUME
+     - node
+     - yes
+     - at least one
+     - 0
+     - 2
+   * - 0x14
+     - SET_BP
+     - node
+     - yes
+     - zero
+     - 3 to 13
+     - 2
+   * - 0x15
+     - CLEAR_BP
+     - node
+     - yes
+     - zero
+     - 1
+     - 2
+   * - 0x16
+     - READ_STATUS
+     - node
+     - no
+     - zero
+     - 0
+     - 21
+   * - 0x17
+     - READ_FAIL
+     - node
+     - no
+     - exactly one
+     - 1
+     - 1 + 7 per record
+   * - 0x18
+     - CLEAR_STATUS
+     - node
+     - yes
+     - at least one
+     - 0
+     - 2
+   * - 0x20
+     - RUN_RA
+     - node
+     - yes
+     - at least one
+     - 0
+     - 2
+   * - 0x21
+     - READ_RA
+     - node
+     - no
+     - exactly one
+     - 0
+     - 3
+   * - 0x22
+     - APPLY_RA
+     - node
+     - yes
+     - at least one
+     - 0
+     - 2
+   * - 0x23
+     - READ_REPAIR
+     - node
+     - no
+     - exactly one
+     - 0
+     - 2
+   * - 0x24
+     - WRITE_REPAIR
+     - node
+     - no
+     - exactly one
+     - 2
+     - 2
+   * - 0x30
+     - SCAN_CONFIG
+     - node
+     - yes
+     - zero
+     - 2
+     - 2
+   * - 0x31
+     - SCAN_DATA
+     - node
+     - yes
+     - zero
+     - shift vectors, up to 256
+     - none when it passes
+   * - 0x32
+     - SCAN_READ
+     - node
+     - no
+     - zero
+     - 0
+     - 4
+   * - 0x40
+     - ROOT_STATUS
+     - root
+     - no
+     - zero
+     - 0
+     - 4
+   * - 0x41
+     - READ_COUNTERS
+     - root
+     - no
+     - zero
+     - 0
+     - 20
+   * - 0x42
+     - SET_IDLE
+     - root
+     - no
+     - zero
+     - 2
+     - 0
+   * - 0x43
+     - SET_BUDGET
+     - root
+     - no
+     - zero
+     - 1
+     - 1
+   * - 0x44
+     - SET_RANKS
+     - root
+     - no
+     - zero
+     - A / 4
+     - 0
+   * - 0x45
+     - READ_POWER
+     - root
+     - no
+     - zero
+     - 0
+     - 2 + 2 x ceil(A / 32)
+   * - 0x48
+     - SCAN_CAPTURE
+     - root
+     - no
+     - zero
+     - 0
+     - 0
+   * - 0x50
+     - CHAIN_LOAD
+     - root
+     - no
+     - zero
+     - 0
+     - 1
+   * - 0x51
+     - CHAIN_CAPTURE
+     - root
+     - no
+     - zero
+     - 0
+     - 1
+   * - 0x52
+     - FUSE_PROGRAM
+     - root
+     - no
+     - zero
+     - 0
+     - 1
+   * - 0x53
+     - FUSE_VERIFY
+     - root
+     - no
+     - zero
+     - 0
+     - 1
+   * - 0x54
+     - FUSE_BOOT
+     - root
+     - no
+     - zero
+     - 0
+     - 1
+   * - 0x55
+     - FUSE_READ
+     - root
+     - no
+     - zero
+     - 1
+     - 2
+
+The payload limit that the header check applies is the largest count in the table (for example 17 for
+CONFIG_ALG, 13 for SET_BP). A shorter payload than a command needs is a PARAM_ERROR at its target.
+
+Node commands
+~~~~~~~~~~~~~
+
+A node executes its commands strictly in arrival order and answers each with one response. A command
+that is not valid for the state of its target gets an error status and has no effect on that node. A
+command naming several slots is executed on all of them or on none. Every multicast-capable opcode
+answers, unicast or multicast alike, with two payload words: the flag word (bits 3:0 the slots that
+acted, bits 7:4 the slots refused) and the count word (the number of slots that acted).
+
+Array states
+^^^^^^^^^^^^
+
+.. list-table:: Array states
+   :header-rows: 1
+
+   * - code
+     - state
+     - meaning
+   * - 0
+     - IDLE
+     - after reset or CLEAR_STATUS
+   * - 1
+     - WAITING
+     - started, waiting for a power grant
+   * - 2
+     - RUNNING
+     - issuing operations
+   * - 3
+     - STOPPING
+     - a stop was requested, issued operations are draining
+   * - 4
+     - STOPPED
+     - drained, resumable
+   * - 5
+     - DONE
+     - the algorithm has finished
+
+An array holds its power weight from its grant until DONE or CLEAR_STATUS. It keeps it while stopped.
+
+CONFIG_ALG
+^^^^^^^^^^
+
+CONFIG_ALG loads the node's microcode store, which its four sequencers share. Word 0 is the header and
+words 1 to n are the elements.
+
+.. list-table:: Algorithm header
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 4:0
+     - element count n, 1 to 16; the payload length must be n + 1
+   * - 11:5
+     - zero
+   * - 15:12
+     - stride exponent k for the stride order, at most the address width minus one
+   * - 31:16
+     - zero
+
+.. list-table:: March element word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31
+     - 0 for a march element
+   * - 30:29
+     - address order: 0 up, 1 down, 2 complement, 3 stride
+   * - 28:26
+     - index of the last operation (0 to 7)
+   * - 25:2
+     - operation i in bits 3i+4:3i+2, as {kind[1:0], polarity}
+   * - 1:0
+     - zero
+
+A pause element has bit 31 set, bits 30:24 zero and the pause length in clocks in bits 23:0. Operation
+kinds are 0 read, 1 write and 2 read-during-write. Read with polarity p expects background data XOR p.
+Write with polarity p writes background XOR p. Read-during-write with polarity p writes background XOR p
+on the write port and in the same cycle reads the same address on the read port, expecting the old value
+background XOR (not p). It is allowed only on 1R1W arrays.
+
+For every address of an element, all its operations are issued before the next address. The orders
+visit each of the N addresses once.
+
+- Up: 0, 1, ..., N-1. Down: N-1, ..., 0.
+- Complement: step i gives i/2 for even i and N-1-(i-1)/2 for odd i (0, N-1, 1, N-2, ...).
+- Stride: step counter c rotated left by k within the address width, so consecutive steps differ by 2^k
+  (0, 2^k, 2 x 2^k, ..., then 1, 1 + 2^k, ...).
+
+CONFIG_ALG is refused with STATE_ERROR while any array of the node is waiting, running, stopping or
+stopped, because a started array reads the shared store. A count of 0 or above 16, a length other than
+n + 1, a stride exponent of the address width or more for any slot of the node, or a non-zero reserved
+field is PARAM_ERROR.
+
+START
+^^^^^
+
+.. list-table:: START payload
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 0
+     - diagnosis mode (1) or production mode (0)
+   * - 0
+     - 1
+     - raw view (1) or repaired view (0)
+   * - 0
+     - 2
+     - stop on fail
+   * - 0
+     - 5:3
+     - background: 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe, 4 programmed word
+   * - 0
+     - 31:6
+     - zero
+   * - 1
+     - 31:0
+     - programmed background word
+
+Background bit b of row r is 0 (solid), (r XOR b) AND 1 (checkerboard), r AND 1 (row stripe),
+b AND 1 (column stripe), or word bit (b mod 32). In the raw view b counts physical columns 0 to W+1
+(the spare columns are W and W+1), and in the repaired view logical columns 0 to W-1.
+
+START is refused with STATE_ERROR unless every masked array is IDLE or DONE. It is refused with
+PARAM_ERROR if no algorithm was configured, if the algorithm has a read-during-write operation and a
+masked array is single-port, or if a reserved field is set. It is refused with BUDGET_ERROR if a masked
+array's weight exceeds the node's copy of the budget. An accepted START clears the array's fail FIFO,
+counters and stop point, and the array waits for its grant.
+
+Views. In the raw view rows are physical and include both spare columns. The two spare rows sit in their
+own RAM and receive exactly the operations of main rows 0 and 1, in the same cycles. So every element
+takes N operation cycles in both views. In the repaired view rows are logical and pass through the
+spare-row CAM and the column steering, exactly as functional accesses do.
+
+Modes. In diagnosis mode a read issues only when its array's fail FIFO has a slot reserved for it (two
+on raw-view rows 0 and 1), so no fail is ever dropped. A lack of slots stalls issue and is not a stop. In
+production mode nothing throttles issue, and records beyond the FIFO's room are counted in ``dropped``
+and discarded.
+
+STOP, RESUME and CLEAR_STATUS
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A stop request (stop on fail, a breakpoint hit or STOP) stops issue at once. Every operation already
+issued completes and its fails are recorded in order. The stop point is the first operation never
+issued, and RESUME continues exactly there. Operations are never replayed, so the fail stream across any
+number of stops and resumes equals the stream of an uninterrupted run. A stop requested during a pause
+takes effect at the end of the pause. A stop on a waiting array stops it before its first operation,
+keeping its place in the power queue.
+
+STOP is refused with STATE_ERROR unless every masked array is waiting or running. RESUME is refused
+unless every masked array is stopped. CLEAR_STATUS returns stopped and done arrays to IDLE, empties
+their fail FIFOs, zeroes their counters and releases their power. It is refused for waiting, running or
+stopping arrays.
+
+Note that a stop lengthens the time between accesses. For retention faults the stream equality holds
+only when every stop is shorter than the retention time.
+
+SET_BP and CLEAR_BP
+^^^^^^^^^^^^^^^^^^^
+
+Each node has two breakpoints. A breakpoint compares the logical row under a mask at issue, and
+optionally the read data under a mask at compare. An address hit without data compare stops issue after
+the hitting operation. With data compare, the hit is decided at compare and stops issue then.
+
+.. list-table:: SET_BP payload
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - control: bit 0 breakpoint index, bit 4 vector form, bit 5 data compare, bits 7:6 slot (row
+       form), other bits zero
+   * - 1
+     - row form: bits 11:0 row. Vector form: bits 4:0 vector register, bits 21:16 element
+   * - 2
+     - row form: bits 11:0 row mask, 1 compares the bit. Vector form: zero
+   * - 3 .. 7
+     - data value, logical bits 0 to 143, least significant word first (present with data compare)
+   * - 8 .. 12
+     - data mask, 1 compares the bit (present with data compare)
+
+In the vector form, element e of vector register v lives in lane e mod K, bank v mod 2 and row
+(v div 2) x E_L + (e div K), with one element per row, where E_L is the number of elements of one
+register held per lane (4 in both builds). A node arms the breakpoint only when the lane is its own,
+on the slot that holds that bank, with all row bits compared. Other nodes answer OK with zero flags.
+The vector form is normally sent as a multicast. A row at or beyond the slot's depth is PARAM_ERROR.
+Setting a breakpoint while its array runs takes effect at once. A breakpoint on a logical row that a
+spare row replaces still fires, because breakpoints use the logical row.
+
+CLEAR_BP payload bits 1:0 select the breakpoints to clear.
+
+READ_STATUS
+^^^^^^^^^^^
+
+The response has a node word and five words per slot, slot 0 first.
+
+.. list-table:: READ_STATUS response
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - node number
+   * - 0
+     - 8
+     - algorithm configured
+   * - 0
+     - 31:16
+     - budget copy
+   * - 1 + 5s
+     - 2:0
+     - array state
+   * - 1 + 5s
+     - 3
+     - failed (a failing read since START)
+   * - 1 + 5s
+     - 4, 5, 6
+     - diagnosis, raw view, stop on fail of the current run
+   * - 1 + 5s
+     - 10:8
+     - stop cause: 0 none, 1 fail, 2 breakpoint 0, 3 breakpoint 1, 4 STOP command
+   * - 1 + 5s
+     - 15:12
+     - fail FIFO occupancy
+   * - 1 + 5s
+     - 19:16
+     - stop point element
+   * - 1 + 5s
+     - 22:20
+     - stop point operation
+   * - 2 + 5s
+     - 11:0
+     - stop point row
+   * - 2 + 5s
+     - 31:16
+     - dropped records
+   * - 3 + 5s
+     - 15:0, 31:16
+     - failing reads, failing rows
+   * - 4 + 5s
+     - 15:0
+     - failing columns
+   * - 5 + 5s
+     - 31:0
+     - run cycles from grant to done, saturating
+
+Counters saturate at their maximum. Failing rows count once per row per element. Failing columns count
+the bits set in a sticky per-array fail map.
+
+READ_FAIL
+^^^^^^^^^
+
+READ_FAIL returns records from the head of one array's fail FIFO without removing them. Payload word 0
+bits 3:0 hold the number of records the host received in its previous read of this array, which are
+removed first, and bits 7:4 the most records to return (0 means 8). A host that lost a response reads
+again with zero. An acknowledge count above the occupancy is PARAM_ERROR with no effect.
+
+The response's word 0 holds the number of records returned n (bits 3:0), the records left in the FIFO
+after the acknowledge (bits 7:4) and the dropped count (bits 23:8). Then come n records of seven words.
+
+.. list-table:: Fail record
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 31:30
+     - slot
+   * - 0
+     - 29:26
+     - march element
+   * - 0
+     - 25:23
+     - operation index
+   * - 0
+     - 22
+     - spare: a spare row served the read, or the record is a raw-view spare row
+   * - 0
+     - 21
+     - register-file bank: word 1 is valid
+   * - 0
+     - 11:0
+     - logical row, or the spare row index for a raw-view spare row record
+   * - 1
+     - 15:8, 7:0
+     - vector register, element
+   * - 2 .. 6
+     - 31:0
+     - syndrome (read XOR expected), physical bits in the raw view and logical bits in the repaired
+       view, least significant word first, zero above the width
+
+Records of one array are in issue order. In the raw view a read of main row 0 or 1 can produce two
+records in one cycle, the main row's first. The interleaving of different arrays' records is free,
+because each array has its own FIFO.
+
+Repair registers
+^^^^^^^^^^^^^^^^
+
+Each array has a 44-bit repair register: two spare rows (valid and 12-bit row) and two spare columns
+(valid and 8-bit column).
+
+.. list-table:: Repair words (READ_REPAIR response, WRITE_REPAIR payload, READ_RA words 1 and 2)
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 28, 27:16
+     - spare row 1 valid, row
+   * - 0
+     - 12, 11:0
+     - spare row 0 valid, row
+   * - 1
+     - 17, 16:9
+     - spare column 1 valid, column
+   * - 1
+     - 8, 7:0
+     - spare column 0 valid, column
+   * - 0, 1
+     - other bits
+     - zero
+
+A valid spare row replaces the logical row it names, with spare row 0 winning if both name one row. A
+valid spare column k replaces data bit ``column`` in every row by physical column W+k, with spare column
+0 winning if both name one bit. WRITE_REPAIR is refused with STATE_ERROR unless the array is IDLE or
+DONE, and with PARAM_ERROR for a row at or beyond the depth, a column at or beyond the width, or a
+reserved bit set.
+
+Redundancy analysis
+^^^^^^^^^^^^^^^^^^^
+
+RUN_RA analyses the fails of each masked array, which must be DONE after a raw-view run (STATE_ERROR
+otherwise). READ_RA returns word 0 (bits 1:0 result: 0 not run, 1 no fails, 2 repaired, 3
+unrepairable; bits 5:4 spare rows used, bits 9:8 spare columns used) and the solution in the two repair
+words. APPLY_RA writes a repaired result into the repair register (STATE_ERROR when the array is not
+IDLE or DONE or the result is not repaired).
+
+The analysis follows these rules.
+
+- A fail on main row r in main column c needs row r or column c replaced.
+- A fail of spare row j at column c makes spare row j usable only if column c is replaced (by a spare
+  column, when c is a data column) and the spare row is not needed for it otherwise. A fail of spare row
+  j in spare column k makes both unusable together.
+- A fail in spare column k on main row r makes spare column k usable only if row r is replaced by a
+  spare row. So a dead main row does not disable the spare columns.
+- The exhaustive search tries all six orders of the spare types, gives the next spare of the current
+  type to each uncovered fail, and keeps the solution with the fewest spares. An array is unrepairable
+  when no assignment of the two spare rows and two spare columns covers every fail under these rules.
+- Must-repair lines are found during the test: a row with more failing columns than usable spare
+  columns left, and a column with more failing rows than spare rows left. The remaining failing cells
+  go into an 8-entry table, and an overflow declares the array unrepairable.
+
+Scan
+^^^^
+
+Each node drives 8 chains, shifted at a quarter of ``clk``. A shift vector has one bit per chain of the
+build and node n takes bits 8n to 8n+7. A scan data packet is a sequence of shift vectors (1 word each in
+the small build, 4 in the large build), least significant word first. Each node stages its slice of a
+packet in a double buffer and shifts it only after the tail's verdict says pass. A packet with any other
+verdict is dropped unshifted. The next packet is staged while the previous one shifts.
+
+SCAN_CONFIG payload word 0 holds the chain length in vectors (bits 15:0), the capture pulse count
+(bits 19:16, 1 to 15) and the unload mode (bit 20: 0 MISR, 1 compare). Word 1 bits 7:0 are the node's
+compare mask, 1 comparing that chain. In compare mode every shift vector is followed by an expected
+vector of the same size. SCAN_READ returns the node's 32-bit MISR, the compare fail count, the index of
+the first failing vector and the sticky per-chain fail bits.
+
+SCAN_CAPTURE is a root command and so a fence. The root waits until every injected scan packet's tail
+has returned round the ring, then until every node's scan-idle flag says that all packets staged
+before the capture have shifted and the chains are stopped, and sends one strobe on the sideband. Every
+node gives its capture pulses with scan enable low on the same clock. Scan packets that arrive after
+SCAN_CAPTURE was accepted are staged but not shifted until the strobe has been given, so loading the next
+pattern overlaps the wait. The MISR is x^32 + x^22 + x^2 + x + 1 over each chain output bit in turn.
+
+Root commands
+~~~~~~~~~~~~~
+
+.. list-table:: Root command payloads and responses
+   :header-rows: 1
+
+   * - command
+     - payload
+     - response
+   * - ROOT_STATUS
+     - none
+     - word 0 bit 0 boot done, bit 1 boot error. Word 1 bits 7:0 nodes, 15:8 arrays, 23:16 chains.
+       Word 2 budget in force. Word 3 bits 3:0 merge table entries in use
+   * - READ_COUNTERS
+     - none
+     - 9 counters of the parallel port then 9 of the TAP port, in the order accepted, hunt_discards,
+       crc_errors, header_errors, seq_errors, duplicates, addr_errors, timeouts, reset_drops, then
+       stale_drops of the parallel port and of the TAP port, one 16-bit counter per word in bits 15:0
+   * - SET_IDLE
+     - word 0 parallel port, word 1 TAP port: bits 19:0 limit in clocks, bit 30 enabled for command
+       packets, bit 31 enabled for scan data
+     - none
+   * - SET_BUDGET
+     - word 0 bits 15:0 budget
+     - word 0 the budget in force. BUDGET_ERROR if the new budget is below the weight of an array
+       that is started and not done (waiting, running, stopping or stopped)
+   * - SET_RANKS
+     - A / 4 words, rank of array 4i+j in bits 8j+7:8j of word i
+     - none. PARAM_ERROR for another length
+   * - READ_POWER
+     - none
+     - word 0 budget, word 1 weight in use, then the granted bitmap and the waiting bitmap, each
+       ceil(A / 32) words, array 0 in bit 0
+   * - SCAN_CAPTURE
+     - none
+     - none
+   * - CHAIN_LOAD, CHAIN_CAPTURE
+     - none
+     - word 0 the chain CRC
+   * - FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT
+     - none
+     - word 0 bits 7:0 signature words, bits 15:8 corrected bits, bits 23:16 words taken from copy B
+   * - FUSE_READ
+     - word 0 bits 5:0 fuse word address
+     - the 32 data bits and the 7 check bits of that fuse word
+
+Counters are 16 bits, saturate and are cleared only by the core reset. The TAP reset clears nothing at
+the root.
+
+Power
+-----
+
+Each array has a weight of (width + 2) x ports, where a 1R1W array has two ports. A started array raises
+a request and runs when granted. It releases its weight when done or cleared, and keeps it while stopped.
+The scheduler grants at most one array every two clocks: the best-ranked waiting array whose weight
+fits the budget left after the grant still in flight. The rank is 8 bits, lower first, with ties to the
+lower array index. After reset the rank is 12 - log2(depth), so the longest runs go first. The host can
+load ranks from its own packing with SET_RANKS. Releases are applied one per clock. The weight in use
+never exceeds the budget.
+
+The model's lower bound for a full run is the largest of three terms, for a budget B, arrays with weight
+w_a and run time t_a, and array types k (arrays with equal weight and run time, n_k of them):
+
+- the sum over arrays of w_a x t_a, divided by B,
+- the longest single t_a,
+- for each type k, ceil(n_k / floor(B / w_k)) x t_k.
+
+The full large-build run must take no more than 110% of this bound, at the reset budget and two others.
+
+Repair chain and fuses
+----------------------
+
+The repair registers of all arrays form one serial chain, from the root through node 0 slot 0, node 0
+slot 1, and on to node N-1 slot 3, and back to the root, shifted one bit per clock. Each segment shifts
+the register's packed form (col1, col0, row1, row0, 44 bits) with its most significant bit leaving
+first. A load shifts the whole chain twice with the same data. During the second pass the root computes
+the CRC-32 of the bits returning from the chain and compares it with the CRC of the bits sent, and only
+on a match pulses update, which copies every segment into its active register. Then a capture pass copies
+every active register back into the chain, shifts it out and compares its CRC with the CRC sent. Only on a
+match does the load count as done. Otherwise the root loads once more, and reports CHAIN_ERROR (or
+``boot_error`` at boot) if the second attempt also fails. The chain CRC is the reflected CRC-32 of the
+bit stream, one bit per clock, from all ones, inverted at the end.
+
+The fuse signature lists only repaired arrays. Word 0 holds 0xA5 in bits 31:24 and the entry count in
+bits 7:0. Each entry is two words: word 0 holds the array number in bits 31:26, spare row 1 (valid and
+row) in bits 25:13 and spare row 0 in bits 12:0; word 1 holds spare column 1 in bits 17:9 and spare
+column 0 in bits 8:0. A signature longer than 32 words does not fit and is a FUSE_ERROR.
+
+Each 32-bit signature word is stored as a 39-bit fuse word with a (39,32) SECDED code. The 32 data bits
+fill the positions of a Hamming code numbered 1 to 38 that are not powers of two, in order. Check bit i
+(i = 0 to 5) is the XOR of the data bits whose position has bit i set, and check bit 6 is the XOR of all
+38 bits. The fuse word is {check[6:0], data[31:0]}. Copy A occupies fuse words 0 to 31 and copy B words
+32 to 63. FUSE_PROGRAM captures the chain, compresses it and programs copy A and then copy B, and then
+verifies by reading both back. FUSE_VERIFY only reads back and compares.
+
+At boot, after every core reset, the controller reads copy A, corrects single-bit errors, takes a word
+from copy B where copy A has a double error, decompresses the signature and loads the chain. A word that
+is uncorrectable in both copies, or a header that is not valid, ends boot with ``boot_error``. Blank
+fuses (all zero) are a valid empty signature. Boot then ends with ``boot_done``.
+
+The fuse macro has a serial interface clocked by ``fuse_clk`` (a quarter of ``clk``). A transaction
+starts with ``fuse_select`` rising. The controller sends, least significant bit first on ``fuse_data_out``
+at rising edges, a 2-bit operation (1 read, 2 program) and a 6-bit word address. A read returns the 39
+bits of the word on ``fuse_data_in`` on the next 39 rising edges. A program sends the 39 bits and then
+waits while ``fuse_busy`` is high. A programmed bit can only go from 0 to 1. ``fuse_select`` falls to
+end the transaction.
+
+TAP
+---
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. Capture-IR loads 0101. IDCODE is the
+reset instruction.
+
+.. list-table:: Instructions
+   :header-rows: 1
+
+   * - code
+     - instruction
+     - data register
+   * - 0010
+     - IDCODE
+     - 32-bit identification, a parameter of ``tmb_top`` (default 0x07B51001; the manufacturer field is
+       left for the integrator)
+   * - 1000
+     - PACKET
+     - 34-bit packet register
+   * - 1001
+     - STATUS
+     - 32-bit status snapshot
+   * - 1111
+     - BYPASS
+     - 1-bit bypass
+   * - other codes, 0000 included
+     - BYPASS
+     - 1-bit bypass; this block has no boundary register
+
+The PACKET register exchanges one word each way per scan. Bits are shifted least significant first.
+
+.. list-table:: PACKET register
+   :header-rows: 1
+
+   * - bits
+     - captured (to the host)
+     - shifted in (from the host)
+   * - 0
+     - in_ready: a slot of the inbound FIFO is reserved for this scan
+     - ignored
+   * - 1
+     - out_valid: bits 33:2 hold a response word
+     - in_valid: bits 33:2 hold a word to send
+   * - 33:2
+     - response word
+     - word to send
+
+At Update-DR the word shifted in is written into the reserved slot when in_ready was captured as 1 and
+in_valid is 1. Otherwise the reservation is released and the word is discarded. The captured response
+word is removed from the outbound FIFO at Update-DR when out_valid was captured as 1. So the host learns
+the fate of each word in the scan that carries it, and a host that shifts fewer than 34 bits loses the
+captured response word. A scan that ends in Test-Logic-Reset writes and removes nothing. A host fetches
+responses by shifting words with in_valid 0.
+
+.. list-table:: STATUS register
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - boot done
+   * - 1
+     - boot error
+   * - 2
+     - PACKET ready: the crossing is flushed and boot is done
+   * - 3
+     - some array is running
+   * - 4
+     - some array has failed
+   * - 5
+     - some array is done
+   * - 15:8
+     - TAP port error count (sum of the TAP framer's error counters, saturating at 255)
+   * - 23:16
+     - response words waiting for the TAP (saturating at 255)
+   * - 31:24
+     - zero
+
+The core refreshes the snapshot continuously through a handshake, so Capture-DR never waits on ``clk``.
+
+Where requests meet
+-------------------
+
+.. list-table:: Concurrent requests
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - packets of both ports
+     - each port's packets execute in its own order. The order between ports is free except across a
+       root command, which is a fence for both
+   * - two commands to one array
+     - executed in the order the node receives them. From one port that is the port's order. From
+       two ports it is free
+   * - a command and a running test on one array
+     - STOP, READ_STATUS, READ_FAIL, SET_BP and CLEAR_BP act at once. START, CONFIG_ALG, WRITE_REPAIR,
+       APPLY_RA and CLEAR_STATUS are refused with STATE_ERROR
+   * - READ_FAIL and records being appended
+     - the read returns records present when it executes. Later records stay for the next read
+   * - a breakpoint and a fail on the same operation
+     - both are recorded as causes, the fail first. The fail record is written, and the stop cause is
+       fail when stop on fail is set, otherwise the breakpoint
+   * - two breakpoints on one operation
+     - breakpoint 0 is the cause
+   * - WRITE_REPAIR and CHAIN_LOAD or boot
+     - ordered by the fence. The chain load overwrites every repair register
+   * - CHAIN_LOAD, FUSE_PROGRAM while an array runs
+     - refused with STATE_ERROR
+   * - SET_BUDGET and a waiting START
+     - ordered by the fence. A budget below a started array's weight is refused
+   * - a TAP reset and a running test
+     - the test is untouched. Responses to TAP commands still in flight are dropped
+   * - functional and test accesses
+     - functional accesses are ignored while test_active is high
+
+March C- cycle budget
+---------------------
+
+March C- has six elements and ten operations per address, so it issues 10N operations. The time from
+the node controller accepting START to the array's DONE is 10N plus a fixed overhead that must not exceed
+32 cycles in either view.
+
+.. list-table:: Fixed overhead
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - START decode to sequencer start pulse
+     - 1
+   * - power request to the root scheduler (two registers)
+     - 2
+   * - scheduler pick and grant (two-clock grant cycle)
+     - 2
+   * - grant back to the node (two registers)
+     - 2
+   * - grant to first operation issued
+     - 1
+   * - last operation issued to read data (latency 1 or 2)
+     - 2
+   * - compare (two stages) and done
+     - 3
+   * - total
+     - 13
+
+The measured figure is reported with the make target that measured it.

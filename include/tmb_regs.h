@@ -1,0 +1,225 @@
+#ifndef TMB_REGS_H
+#define TMB_REGS_H
+
+#include <stdint.h>
+
+/* PACKET FORMAT */
+#define TMB_SYNC_WORD 0x7E4DB15Au
+#define TMB_DEST_ROOT 31u
+#define TMB_MAX_CMD_PAYLOAD 32u
+#define TMB_MAX_SCAN_PAYLOAD 256u
+#define TMB_MAX_RSP_PAYLOAD 64u
+#define TMB_MAX_PACKET_WORDS 260u
+#define TMB_RESPONSE_BIT 0x80u
+
+/* Route word */
+#define TMB_ROUTE_BROADCAST_SHIFT 31
+#define TMB_ROUTE_DEST_SHIFT 26
+#define TMB_ROUTE_DEST_MASK 0x1Fu
+#define TMB_ROUTE_NODE_MASK_SHIFT 10
+#define TMB_ROUTE_NODE_MASK_MASK 0xFFFFu
+#define TMB_ROUTE_SLOT_MASK_SHIFT 6
+#define TMB_ROUTE_SLOT_MASK_MASK 0xFu
+
+static inline uint32_t tmb_route_unicast(uint32_t dest, uint32_t slot_mask)
+{
+  return ((dest & TMB_ROUTE_DEST_MASK) << TMB_ROUTE_DEST_SHIFT) |
+         ((slot_mask & TMB_ROUTE_SLOT_MASK_MASK) << TMB_ROUTE_SLOT_MASK_SHIFT);
+}
+
+static inline uint32_t tmb_route_multicast(uint32_t node_mask, uint32_t slot_mask)
+{
+  return (1u << TMB_ROUTE_BROADCAST_SHIFT) |
+         ((node_mask & TMB_ROUTE_NODE_MASK_MASK) << TMB_ROUTE_NODE_MASK_SHIFT) |
+         ((slot_mask & TMB_ROUTE_SLOT_MASK_MASK) << TMB_ROUTE_SLOT_MASK_SHIFT);
+}
+
+/* Command word */
+#define TMB_CMD_OPCODE_SHIFT 24
+#define TMB_CMD_LENGTH_SHIFT 15
+#define TMB_CMD_LENGTH_MASK 0x1FFu
+#define TMB_CMD_SEQ_SHIFT 7
+#define TMB_CMD_SEQ_MASK 0xFFu
+#define TMB_CMD_STATUS_MASK 0xFu
+
+static inline uint32_t tmb_command(uint32_t opcode, uint32_t length, uint32_t seq)
+{
+  return ((opcode & 0xFFu) << TMB_CMD_OPCODE_SHIFT) |
+         ((length & TMB_CMD_LENGTH_MASK) << TMB_CMD_LENGTH_SHIFT) |
+         ((seq & TMB_CMD_SEQ_MASK) << TMB_CMD_SEQ_SHIFT);
+}
+
+/* OPCODES */
+enum tmb_opcode {
+  TMB_OP_NOP = 0x01,
+  TMB_OP_ECHO = 0x02,
+  TMB_OP_CONFIG_ALG = 0x10,
+  TMB_OP_START = 0x11,
+  TMB_OP_STOP = 0x12,
+  TMB_OP_RESUME = 0x13,
+  TMB_OP_SET_BP = 0x14,
+  TMB_OP_CLEAR_BP = 0x15,
+  TMB_OP_READ_STATUS = 0x16,
+  TMB_OP_READ_FAIL = 0x17,
+  TMB_OP_CLEAR_STATUS = 0x18,
+  TMB_OP_RUN_RA = 0x20,
+  TMB_OP_READ_RA = 0x21,
+  TMB_OP_APPLY_RA = 0x22,
+  TMB_OP_READ_REPAIR = 0x23,
+  TMB_OP_WRITE_REPAIR = 0x24,
+  TMB_OP_SCAN_CONFIG = 0x30,
+  TMB_OP_SCAN_DATA = 0x31,
+  TMB_OP_SCAN_READ = 0x32,
+  TMB_OP_ROOT_STATUS = 0x40,
+  TMB_OP_READ_COUNTERS = 0x41,
+  TMB_OP_SET_IDLE = 0x42,
+  TMB_OP_SET_BUDGET = 0x43,
+  TMB_OP_SET_RANKS = 0x44,
+  TMB_OP_READ_POWER = 0x45,
+  TMB_OP_SCAN_CAPTURE = 0x48,
+  TMB_OP_CHAIN_LOAD = 0x50,
+  TMB_OP_CHAIN_CAPTURE = 0x51,
+  TMB_OP_FUSE_PROGRAM = 0x52,
+  TMB_OP_FUSE_VERIFY = 0x53,
+  TMB_OP_FUSE_BOOT = 0x54,
+  TMB_OP_FUSE_READ = 0x55
+};
+
+/* STATUS CODES */
+enum tmb_status {
+  TMB_ST_OK = 0,
+  TMB_ST_DUPLICATE = 1,
+  TMB_ST_CRC_ERROR = 2,
+  TMB_ST_HEADER_ERROR = 3,
+  TMB_ST_SEQ_ERROR = 4,
+  TMB_ST_ADDR_ERROR = 5,
+  TMB_ST_TIMEOUT = 6,
+  TMB_ST_STATE_ERROR = 7,
+  TMB_ST_PARAM_ERROR = 8,
+  TMB_ST_BUDGET_ERROR = 9,
+  TMB_ST_NOT_SUPPORTED = 10,
+  TMB_ST_NODE_ERROR = 11,
+  TMB_ST_FUSE_ERROR = 12,
+  TMB_ST_CHAIN_ERROR = 13
+};
+
+/* ARRAY STATES */
+enum tmb_array_state {
+  TMB_ARRAY_IDLE = 0,
+  TMB_ARRAY_WAITING = 1,
+  TMB_ARRAY_RUNNING = 2,
+  TMB_ARRAY_STOPPING = 3,
+  TMB_ARRAY_STOPPED = 4,
+  TMB_ARRAY_DONE = 5
+};
+
+enum tmb_stop_cause {
+  TMB_STOP_NONE = 0,
+  TMB_STOP_FAIL = 1,
+  TMB_STOP_BREAKPOINT0 = 2,
+  TMB_STOP_BREAKPOINT1 = 3,
+  TMB_STOP_COMMAND = 4
+};
+
+/* MARCH MICROCODE */
+#define TMB_MAX_ELEMENTS 16u
+#define TMB_MAX_OPS 8u
+#define TMB_ALG_COUNT_MASK 0x1Fu
+#define TMB_ALG_STRIDE_SHIFT 12
+#define TMB_ELEMENT_PAUSE (1u << 31)
+#define TMB_ELEMENT_ORDER_SHIFT 29
+#define TMB_ELEMENT_LAST_OP_SHIFT 26
+#define TMB_ELEMENT_OPS_SHIFT 2
+#define TMB_PAUSE_MASK 0xFFFFFFu
+
+enum tmb_order { TMB_ORDER_UP = 0, TMB_ORDER_DOWN = 1, TMB_ORDER_COMPLEMENT = 2, TMB_ORDER_STRIDE = 3 };
+enum tmb_op_kind { TMB_KIND_READ = 0, TMB_KIND_WRITE = 1, TMB_KIND_RDW = 2 };
+
+static inline uint32_t tmb_march_op(uint32_t kind, uint32_t polarity)
+{
+  return ((kind & 3u) << 1) | (polarity & 1u);
+}
+
+static inline uint32_t tmb_march_element(uint32_t order, uint32_t op_count, const uint32_t *ops)
+{
+  uint32_t word = ((order & 3u) << TMB_ELEMENT_ORDER_SHIFT) |
+                  (((op_count - 1u) & 7u) << TMB_ELEMENT_LAST_OP_SHIFT);
+  for (uint32_t index = 0; index < op_count && index < TMB_MAX_OPS; index++) {
+    word |= (ops[index] & 7u) << (TMB_ELEMENT_OPS_SHIFT + 3u * index);
+  }
+  return word;
+}
+
+/* START flags */
+#define TMB_START_DIAGNOSIS (1u << 0)
+#define TMB_START_RAW_VIEW (1u << 1)
+#define TMB_START_STOP_ON_FAIL (1u << 2)
+#define TMB_START_BACKGROUND_SHIFT 3
+
+enum tmb_background {
+  TMB_BG_SOLID = 0,
+  TMB_BG_CHECKERBOARD = 1,
+  TMB_BG_ROW_STRIPE = 2,
+  TMB_BG_COLUMN_STRIPE = 3,
+  TMB_BG_WORD = 4
+};
+
+/* Breakpoint control word */
+#define TMB_BP_INDEX (1u << 0)
+#define TMB_BP_VECTOR_FORM (1u << 4)
+#define TMB_BP_DATA_COMPARE (1u << 5)
+#define TMB_BP_SLOT_SHIFT 6
+
+/* FAIL RECORDS */
+#define TMB_FAIL_FIFO_DEPTH 8u
+#define TMB_RECORD_WORDS 7u
+#define TMB_RECORD_SLOT_SHIFT 30
+#define TMB_RECORD_ELEMENT_SHIFT 26
+#define TMB_RECORD_OP_SHIFT 23
+#define TMB_RECORD_SPARE (1u << 22)
+#define TMB_RECORD_REGISTER_FILE (1u << 21)
+#define TMB_RECORD_ROW_MASK 0xFFFu
+
+/* REPAIR WORDS */
+#define TMB_REPAIR_ROW1_VALID (1u << 28)
+#define TMB_REPAIR_ROW1_SHIFT 16
+#define TMB_REPAIR_ROW0_VALID (1u << 12)
+#define TMB_REPAIR_ROW_MASK 0xFFFu
+#define TMB_REPAIR_COL1_VALID (1u << 17)
+#define TMB_REPAIR_COL1_SHIFT 9
+#define TMB_REPAIR_COL0_VALID (1u << 8)
+#define TMB_REPAIR_COL_MASK 0xFFu
+#define TMB_REPAIR_BITS 44u
+
+/* IDLE LIMIT (SET_IDLE word) */
+#define TMB_IDLE_LIMIT_MASK 0xFFFFFu
+#define TMB_IDLE_COMMAND_ENABLE (1u << 30)
+#define TMB_IDLE_SCAN_ENABLE (1u << 31)
+#define TMB_IDLE_LIMIT_RESET 1024u
+
+/* FUSES */
+#define TMB_FUSE_SIGNATURE_MAGIC 0xA5u
+#define TMB_FUSE_COPY_WORDS 32u
+#define TMB_FUSE_OP_READ 1u
+#define TMB_FUSE_OP_PROGRAM 2u
+
+/* TAP */
+#define TMB_IR_BITS 4u
+#define TMB_IR_EXTEST 0x0u
+#define TMB_IR_IDCODE 0x2u
+#define TMB_IR_PACKET 0x8u
+#define TMB_IR_STATUS 0x9u
+#define TMB_IR_BYPASS 0xFu
+#define TMB_IDCODE_DEFAULT 0x07B51001u
+#define TMB_PACKET_DR_BITS 34u
+#define TMB_PACKET_IN_READY (1u << 0)
+#define TMB_PACKET_VALID (1u << 1)
+#define TMB_PACKET_WORD_SHIFT 2
+#define TMB_STATUS_BOOT_DONE (1u << 0)
+#define TMB_STATUS_BOOT_ERROR (1u << 1)
+#define TMB_STATUS_PACKET_READY (1u << 2)
+#define TMB_STATUS_RUNNING (1u << 3)
+#define TMB_STATUS_FAILED (1u << 4)
+#define TMB_STATUS_DONE (1u << 5)
+
+#endif

@@ -1,0 +1,1 @@
+rtl/common/tmb_fifo.sv

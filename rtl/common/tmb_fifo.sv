@@ -1,0 +1,56 @@
+// Synchronous first-word-fall-through FIFO in flops.
+module tmb_fifo #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4,
+    localparam int COUNT_BITS = $clog2(DEPTH + 1),
+    localparam int INDEX_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                  clk,
+    input  logic                  rst,
+    input  logic                  flush,
+    input  logic                  push,
+    input  logic [     WIDTH-1:0] push_data,
+    output logic                  full,
+    input  logic                  pop,
+    output logic [     WIDTH-1:0] pop_data,
+    output logic                  empty,
+    output logic [COUNT_BITS-1:0] count
+);
+
+  logic [WIDTH-1:0] storage[DEPTH];
+  logic [INDEX_BITS-1:0] write_index;
+  logic [INDEX_BITS-1:0] read_index;
+  logic do_push;
+  logic do_pop;
+
+  assign full = (count == COUNT_BITS'(DEPTH));
+  assign empty = (count == '0);
+  assign do_push = push && !full;
+  assign do_pop = pop && !empty;
+  assign pop_data = storage[read_index];
+
+  // POINTERS
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      write_index <= '0;
+      read_index <= '0;
+      count <= '0;
+    end else begin
+      if (do_push) begin
+        write_index <= (write_index == INDEX_BITS'(DEPTH - 1)) ? '0 : write_index + 1'b1;
+      end
+      if (do_pop) begin
+        read_index <= (read_index == INDEX_BITS'(DEPTH - 1)) ? '0 : read_index + 1'b1;
+      end
+      count <= count + COUNT_BITS'(do_push) - COUNT_BITS'(do_pop);
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk) begin
+    if (do_push) begin
+      storage[write_index] <= push_data;
+    end
+  end
+
+endmodule

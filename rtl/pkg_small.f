@@ -1,0 +1,3 @@
+rtl/pkg/tmb_pkg.sv
+rtl/pkg/tmb_crc_pkg.sv
+rtl/pkg/small/tmb_build_pkg.sv

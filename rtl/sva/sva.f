@@ -1,0 +1,1 @@
+rtl/sva/tmb_fifo_checker.sv

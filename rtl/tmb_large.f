@@ -1,0 +1,3 @@
+-f rtl/pkg_large.f
+-f rtl/design.f
+-f rtl/ram/ram.f

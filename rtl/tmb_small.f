@@ -1,0 +1,3 @@
+-f rtl/pkg_small.f
+-f rtl/design.f
+-f rtl/ram/ram.f

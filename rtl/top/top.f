@@ -1,0 +1,1 @@
+rtl/top/tmb_top.sv
