@@ -355,7 +355,8 @@ route and command words. The header check fails if a reserved bit or the respons
 opcode is unknown, the length exceeds the opcode's limit, or a scan data packet has a length of zero or
 one that is not a multiple of the build's shift vector size. A header failure counts in
 ``header_errors``, sends one HEADER_ERROR response and restarts hunting at the word after the false
-sync, so a sync word in the route or command word is found.
+sync, so a sync word in the route or command word is found. Those two words count as discarded words
+when they are not sync words.
 
 Checks after the CRC word
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -379,7 +380,9 @@ the response:
 
 A packet that fails a check has no effect except the increment of its counter and one error response
 from the framer (route word of the root, command word with the received opcode and sequence number,
-length 0, the status). A packet that passes is counted in ``accepted`` and executed.
+length 0, the status). Fields of the command word that had not arrived when the packet was given up are
+zero. Each failed packet increments exactly one counter, that of the status it is answered with. A
+packet that passes is counted in ``accepted`` and executed.
 
 Scan data packets
 ~~~~~~~~~~~~~~~~~
@@ -395,8 +398,9 @@ no response. One that fails its CRC after its start has left is answered with CR
 Giving up a packet
 ~~~~~~~~~~~~~~~~~~
 
-The idle limit gives up a packet when the gap between two of its words exceeds ``limit`` clocks. It is
-enabled separately for scan data packets (on after reset) and for command packets (off after reset). A
+The idle limit gives up a packet when the gap between two of its words, from its sync word on, exceeds
+``limit`` clocks. It is enabled separately for scan data packets (on after reset) and for command packets
+(off after reset). Until its command word has arrived a packet counts as a command packet. A
 given-up packet counts in ``timeouts`` and is answered with TIMEOUT. A reset of the port also gives up a
 partial packet, counted in ``reset_drops`` with no response. A given-up scan packet whose start has left
 the framer ends with an aborted tail, so no path is left open.
@@ -688,7 +692,7 @@ Commands
      - 2
 
 The payload limit that the header check applies is the largest count in the table (for example 17 for
-CONFIG_ALG, 13 for SET_BP). A shorter payload than a command needs is a PARAM_ERROR at its target.
+CONFIG_ALG, 13 for SET_BP, and 16 for SET_RANKS in both builds). A shorter payload than a command needs is a PARAM_ERROR at its target.
 
 Node commands
 ~~~~~~~~~~~~~
@@ -697,7 +701,12 @@ A node executes its commands strictly in arrival order and answers each with one
 that is not valid for the state of its target gets an error status and has no effect on that node. A
 command naming several slots is executed on all of them or on none. Every multicast-capable opcode
 answers, unicast or multicast alike, with two payload words: the flag word (bits 3:0 the slots that
-acted, bits 7:4 the slots refused) and the count word (the number of slots that acted).
+acted, bits 7:4 the slots refused) and the count word (the number of slots that acted). Commands that
+do not act on slots (NOP, CONFIG_ALG, SET_BP, CLEAR_BP, SCAN_CONFIG) answer with both words zero. A
+refused command sets the refused bits for every slot of its mask and acts on none. WRITE_REPAIR answers
+with the repair words in force after the command, whether it was refused or not. Other refused commands
+of the node and the root answer with no payload, except SET_BUDGET, which always returns the budget in
+force.
 
 Array states
 ^^^^^^^^^^^^
@@ -844,8 +853,8 @@ keeping its place in the power queue.
 
 STOP is refused with STATE_ERROR unless every masked array is waiting or running. RESUME is refused
 unless every masked array is stopped. CLEAR_STATUS returns stopped and done arrays to IDLE, empties
-their fail FIFOs, zeroes their counters and releases their power. It is refused for waiting, running or
-stopping arrays.
+their fail FIFOs, zeroes their counters and releases their power. It acts on idle arrays too, and is
+refused for waiting, running or stopping arrays.
 
 Note that a stop lengthens the time between accesses. For retention faults the stream equality holds
 only when every stop is shorter than the retention time.
@@ -941,8 +950,11 @@ The response has a node word and five words per slot, slot 0 first.
      - 31:0
      - run cycles from grant to done, saturating
 
-Counters saturate at their maximum. Failing rows count once per row per element. Failing columns count
-the bits set in a sticky per-array fail map.
+The stop cause and stop point are those of the latest stop of the run, and zero before its first stop.
+Counters saturate at their maximum and are cleared by START and CLEAR_STATUS. A read counts once in
+failing reads when its main or its spare-row syndrome is non-zero. Failing rows count each (element,
+row) pair with a failing read once, where a raw-view spare row counts as a row of its own. Failing columns
+count the bits set in a sticky per-array map, the OR of every main and spare-row syndrome of the run.
 
 READ_FAIL
 ^^^^^^^^^
@@ -1019,11 +1031,13 @@ Each array has a 44-bit repair register: two spare rows (valid and 12-bit row) a
      - other bits
      - zero
 
-A valid spare row replaces the logical row it names, with spare row 0 winning if both name one row. A
-valid spare column k replaces data bit ``column`` in every row by physical column W+k, with spare column
-0 winning if both name one bit. WRITE_REPAIR is refused with STATE_ERROR unless the array is IDLE or
+A valid spare row replaces the logical row it names, with spare row 0 winning if both name one row.
+Reads and writes of that row then go to the spare row only. A valid spare column k replaces data bit
+``column`` in every row by physical column W+k, with spare column 0 winning if both name one bit. On a
+repaired-view or functional write, physical column W+k receives the logical bit it replaces, or zero when
+spare column k is not valid, and the data columns receive their own logical bits. WRITE_REPAIR is refused with STATE_ERROR unless the array is IDLE or
 DONE, and with PARAM_ERROR for a row at or beyond the depth, a column at or beyond the width, or a
-reserved bit set.
+reserved bit set. Rows and columns are checked whether or not their valid bit is set.
 
 Redundancy analysis
 ^^^^^^^^^^^^^^^^^^^

@@ -1,0 +1,189 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
+cases through it. A second review of the plan followed. Every case below was found to hold for the plan
+as first written, and the plan was fixed. The table names the test or run that exercises each case and
+whether it runs today. Tests are top-level tests of ``make test`` unless a bench is named.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - O1
+     - Multicast responses merged in order inside the ring let multicasts with different masks mix
+       their parts or deadlock the response channel.
+     - serious
+     - Nodes send plain status responses. A merge table at the ring's return, keyed by port, epoch and
+       sequence, combines them. Injection holds a multicast while the table is full.
+     - ring protocol model; ``multicast_overlap``
+   * - O2
+     - A fuse program overtakes an earlier repair-register write from the same port.
+     - serious
+     - Root commands are fences for the whole block.
+     - ``root_fence`` (fuse path not built)
+   * - O3
+     - Scan payload reaches the scan unit while the capture command waits in the node's queue.
+     - serious
+     - No local scan delivery while the node controller holds an unfinished scan-class command.
+     - router bench ``scan_hold`` case; top test with the scan unit (not built)
+   * - O4
+     - Capture pulses reach the first and last node about 90 clocks apart.
+     - serious
+     - Capture is a root fence with one strobe on the fixed-latency sideband.
+     - scan unit (not built)
+   * - O5
+     - The TAP's accepted flag arrives one scan late, so a word is lost.
+     - serious
+     - Capture-DR reserves a slot and captures a ready bit.
+     - ``tap_full_fifo``
+   * - O6
+     - A shared fail FIFO cannot give four arrays a slot every clock.
+     - minor
+     - One 8-record FIFO per array. A lack of slots is a stall.
+     - ``diag_full_rate``
+   * - O7
+     - CONFIG_ALG while an array is stopped changes its remaining elements.
+     - minor
+     - CONFIG_ALG is refused while any array of the node is started and not done.
+     - ``config_refused``
+   * - O8
+     - A slow TAP reader stalls the parallel port.
+     - minor
+     - Egress reservations. Scan data only from the parallel port.
+     - as L5
+   * - O9
+     - START of an over-budget array waits forever.
+     - minor
+     - Each node holds a budget copy and refuses such a START.
+     - ``start_over_budget``
+   * - L1
+     - A core reset alone leaves old words in the TCK sides of the TAP FIFOs.
+     - serious
+     - The core reset flushes the TCK sides through a handshake. PACKET reports not ready until done.
+     - ``core_reset_in_flight``
+   * - L2
+     - A TAP reset or idle gap in a cut-through scan packet leaves the ring path open.
+     - serious
+     - An aborted tail ends every given-up scan packet. Nodes drop slices without a pass.
+     - framer bench ``scan_abort`` cases; top test with the scan unit (not built)
+   * - L3
+     - A lost READ_FAIL response loses its records.
+     - serious
+     - READ_FAIL peeks and acknowledges the previous read.
+     - pipeline protocol model; ``read_fail_lost``
+   * - L4
+     - After a TAP reset a late response of the old session carries the new session's sequence number.
+     - serious
+     - Per-port epochs, stale responses dropped at the egress.
+     - ``tap_reset_in_flight``
+   * - L5
+     - A stopped TAP reader blocks the response channel.
+     - serious
+     - Egress reservations at header time.
+     - ring protocol model; ``tap_stopped_reader``
+   * - L6
+     - Lowering the budget below a waiting array's weight strands it.
+     - minor
+     - Such a budget write is refused.
+     - ``budget_refused``
+   * - L7
+     - A two-stage scheduler grants one array twice or overspends.
+     - minor
+     - As B5.
+     - as B5
+   * - L8
+     - A full fail FIFO is listed as a stop and as no throttle.
+     - minor
+     - It is a stall in diagnosis mode only.
+     - as O6
+   * - L9
+     - A stop lengthens the time between accesses, so a retention fault can fail only in the interrupted
+       run.
+     - minor
+     - A stop in a pause acts at its end. The invariant holds for stops shorter than the retention time.
+     - ``stop_resume_stream``
+   * - B1
+     - The raw view sweeps 4,098 rows and misses 10N+32.
+     - serious
+     - Spare rows are tested in the cycles of main rows 0 and 1. Grants use the sideband.
+     - ``march_c_budget``
+   * - B2
+     - Four arrays in diagnosis mode need more slots than a shared FIFO has.
+     - serious
+     - As O6.
+     - as O6
+   * - B3
+     - Waves of identical arrays make the two-term bound unreachable.
+     - serious
+     - A third term for the waves each type needs.
+     - model unit test of the bound
+   * - B4
+     - Greedy longest-first misses 110% where a better packing exists.
+     - serious
+     - Programmable ranks from the model's packing.
+     - ``full_run_bound``
+   * - B5
+     - Fit check, pick and subtract do not fit one clock, and a naive pipeline overspends.
+     - serious
+     - A grant every two clocks against the budget net of the grant in flight.
+     - power scheduler assertion; ``power_budget``; synthesis timing
+   * - B6
+     - Compare-mode unload uses about half the bus.
+     - minor
+     - The 95% target is for MISR unload. The compare-mode figure is documented.
+     - scan unit (not built)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - A dead main row fails in both spare columns, so the old rule disabled both and declared a
+       repairable array unrepairable.
+     - serious
+     - A spare column failing on a main row stays usable if that row is replaced by a spare row, and
+       likewise for spare rows failing in a column.
+     - redundancy analysis (not built); rule in the specification and the reference solver
+   * - R2
+     - SCAN_CAPTURE passes its fence before a posted scan packet reaches a far node.
+     - serious
+     - Scan packets travel the whole ring. Capture waits until every injected scan tail has returned
+       before it tests the idle flags.
+     - ring protocol model; router bench; top test with the scan unit (not built)
+   * - R3
+     - The chain CRC checks the first pass but the second pass is applied.
+     - serious
+     - After update a capture pass reads the active registers back and checks their CRC.
+     - repair chain (not built); rule in the specification
+   * - R4
+     - CONFIG_ALG is accepted while a started array waits for power, so it runs another algorithm.
+     - serious
+     - Waiting counts as started for the CONFIG_ALG refusal.
+     - ``config_refused``
+   * - R5
+     - The capture fence drains the scan pipeline on every pattern and misses 95%.
+     - serious
+     - Scan packets after SCAN_CAPTURE are staged but not shifted until the strobe.
+     - scan unit (not built); rule in the specification
+   * - R6
+     - After a reset, sequence 255 is answered as a duplicate of a packet that never ran.
+     - serious
+     - A duplicate needs a packet accepted since the port's last reset.
+     - framer bench ``seq_after_reset``; ``seq_after_reset``

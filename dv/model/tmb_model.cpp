@@ -1,0 +1,464 @@
+#include "tmb_model.h"
+
+#include <algorithm>
+#include <map>
+#include <numeric>
+
+namespace tmb {
+
+// FRAMER
+bool FramerModel::idle_enabled() const {
+  if (!have_command_) return idle_setting.command_enable;
+  return scan_ ? idle_setting.scan_enable : idle_setting.command_enable;
+}
+
+void FramerModel::error(uint32_t status, std::vector<IngressEvent>& events) {
+  uint32_t opcode = have_command_ ? current_.opcode() : 0;
+  uint32_t seq = have_command_ ? current_.seq() : 0;
+  Packet response = Packet::response(tmb_route_unicast(TMB_DEST_ROOT, 0), opcode, seq, status, {});
+  response.port = port_;
+  events.push_back({IngressEvent::kError, response});
+  auto bump = [](uint32_t& counter) { counter = std::min<uint32_t>(counter + 1, 0xFFFF); };
+  switch (status) {
+    case TMB_ST_CRC_ERROR: bump(counters.crc_errors); break;
+    case TMB_ST_HEADER_ERROR: bump(counters.header_errors); break;
+    case TMB_ST_SEQ_ERROR: bump(counters.seq_errors); break;
+    case TMB_ST_DUPLICATE: bump(counters.duplicates); break;
+    case TMB_ST_ADDR_ERROR: bump(counters.addr_errors); break;
+    case TMB_ST_TIMEOUT: bump(counters.timeouts); break;
+    default: break;
+  }
+}
+
+uint32_t FramerModel::address_check(const Packet& packet) const {
+  OpcodeInfo info = opcode_info(packet.opcode());
+  uint32_t dest = packet.dest();
+  uint32_t node_mask = packet.node_mask();
+  uint32_t slot_mask = packet.slot_mask();
+  uint32_t existing = (build_.nodes >= 16) ? 0xFFFFu : ((1u << build_.nodes) - 1);
+  if (packet.broadcast()) {
+    if (dest != 0 || node_mask == 0 || (node_mask & ~existing) || !info.multicast_ok || info.root) {
+      return TMB_ST_ADDR_ERROR;
+    }
+  } else {
+    if (node_mask != 0) return TMB_ST_ADDR_ERROR;
+    if (info.root != (dest == TMB_DEST_ROOT)) return TMB_ST_ADDR_ERROR;
+    if (dest != TMB_DEST_ROOT && dest >= static_cast<uint32_t>(build_.nodes)) return TMB_ST_ADDR_ERROR;
+  }
+  int slots = __builtin_popcount(slot_mask);
+  if (info.root && slots != 0) return TMB_ST_ADDR_ERROR;
+  if (info.slot_rule == 0 && slots != 0) return TMB_ST_ADDR_ERROR;
+  if (info.slot_rule == 1 && slots == 0) return TMB_ST_ADDR_ERROR;
+  if (info.slot_rule == 2 && slots != 1) return TMB_ST_ADDR_ERROR;
+  if (info.scan_data && port_ != 0) return TMB_ST_ADDR_ERROR;
+  return TMB_ST_OK;
+}
+
+static uint32_t sequence_check(uint32_t seq, uint32_t expected, bool previous_valid) {
+  if (seq == expected) return TMB_ST_OK;
+  if (previous_valid && seq == ((expected + 255u) & 255u)) return TMB_ST_DUPLICATE;
+  return TMB_ST_SEQ_ERROR;
+}
+
+void FramerModel::process(uint32_t data, std::vector<IngressEvent>& events) {
+  switch (state_) {
+    case kHunt:
+      if (data == TMB_SYNC_WORD) {
+        state_ = kRoute;
+        current_ = Packet{};
+        current_.port = port_;
+        have_command_ = false;
+        scan_ = false;
+      } else {
+        counters.hunt_discards = std::min<uint32_t>(counters.hunt_discards + 1, 0xFFFF);
+      }
+      break;
+
+    case kRoute:
+      current_.route = data;
+      state_ = kCommand;
+      break;
+
+    case kCommand: {
+      current_.command = data;
+      have_command_ = true;
+      OpcodeInfo info = opcode_info(current_.opcode());
+      uint32_t length = current_.length();
+      bool bad = (current_.route & 0x3Fu) || (data & 0x7Fu) || (current_.opcode() & TMB_RESPONSE_BIT) || !info.known ||
+                 length > static_cast<uint32_t>(info.max_payload);
+      if (!bad && info.scan_data && (length == 0 || length % build_.vector_words != 0)) bad = true;
+      if (bad) {
+        error(TMB_ST_HEADER_ERROR, events);
+        uint32_t route = current_.route;
+        state_ = kHunt;
+        have_command_ = false;
+        process(route, events);
+        process(data, events);
+        return;
+      }
+      scan_ = info.scan_data;
+      if (scan_) {
+        header_time_status_ = sequence_check(current_.seq(), expected_seq, previous_valid);
+        if (header_time_status_ == TMB_ST_OK) header_time_status_ = address_check(current_);
+      }
+      state_ = length == 0 ? kCrc : kPayload;
+      break;
+    }
+
+    case kPayload:
+      current_.payload.push_back(data);
+      if (current_.payload.size() == current_.length()) state_ = kCrc;
+      break;
+
+    case kCrc:
+      finish(data, events);
+      state_ = kHunt;
+      have_command_ = false;
+      break;
+  }
+}
+
+void FramerModel::finish(uint32_t crc_word, std::vector<IngressEvent>& events) {
+  bool crc_ok = packet_crc(current_.body()) == crc_word;
+  uint32_t status;
+  if (!crc_ok) {
+    status = TMB_ST_CRC_ERROR;
+  } else if (scan_) {
+    status = header_time_status_;
+  } else {
+    status = sequence_check(current_.seq(), expected_seq, previous_valid);
+    if (status == TMB_ST_OK) status = address_check(current_);
+  }
+  if (status != TMB_ST_OK) {
+    error(status, events);
+    return;
+  }
+  counters.accepted = std::min<uint32_t>(counters.accepted + 1, 0xFFFF);
+  expected_seq = (expected_seq + 1) & 255u;
+  previous_valid = true;
+  events.push_back({IngressEvent::kAccepted, current_});
+}
+
+std::vector<IngressEvent> FramerModel::idle(uint64_t gap) {
+  std::vector<IngressEvent> events;
+  if (in_packet() && idle_enabled() && gap > idle_setting.limit) {
+    error(TMB_ST_TIMEOUT, events);
+    state_ = kHunt;
+    have_command_ = false;
+  }
+  return events;
+}
+
+std::vector<IngressEvent> FramerModel::word(uint32_t data, uint64_t gap) {
+  std::vector<IngressEvent> events = idle(gap);
+  process(data, events);
+  return events;
+}
+
+void FramerModel::reset(bool counted) {
+  if (counted && in_packet()) counters.reset_drops = std::min<uint32_t>(counters.reset_drops + 1, 0xFFFF);
+  state_ = kHunt;
+  have_command_ = false;
+  expected_seq = 0;
+  previous_valid = false;
+}
+
+// BLOCK
+Model::Model(const BuildConfig& build_config, MemoryFactory factory)
+    : build(build_config), framers{FramerModel(build_config, 0), FramerModel(build_config, 1)},
+      budget(build_config.budget_reset) {
+  make_nodes(factory);
+}
+
+Model::Model(const BuildConfig& build_config, uint32_t memory_seed)
+    : build(build_config), framers{FramerModel(build_config, 0), FramerModel(build_config, 1)},
+      budget(build_config.budget_reset) {
+  make_nodes([memory_seed](int array, bool spare, int depth, int width) {
+    return std::make_unique<IdealMemory>(depth, width, memory_seed * 1000003u + array * 2 + (spare ? 1 : 0));
+  });
+}
+
+void Model::make_nodes(const MemoryFactory& factory) {
+  for (int node = 0; node < build.nodes; node++) nodes.push_back(std::make_unique<NodeModel>(build, node, factory));
+  for (int array = 0; array < build.arrays(); array++) ranks.push_back(rank_reset(array));
+}
+
+int Model::rank_reset(int array) const {
+  int depth = build.desc(array).depth;
+  int log2 = 0;
+  while ((1 << log2) < depth) log2++;
+  return 12 - log2;
+}
+
+std::vector<Packet> Model::receive(int port, const std::vector<uint32_t>& words, uint64_t gap) {
+  std::vector<Packet> responses;
+  for (size_t i = 0; i < words.size(); i++) {
+    std::vector<IngressEvent> events = framers[port].word(words[i], i == 0 ? gap : 1);
+    for (const IngressEvent& event : events) {
+      if (event.kind == IngressEvent::kError) {
+        responses.push_back(event.packet);
+      } else if (!opcode_info(event.packet.opcode()).scan_data) {
+        Packet response = execute(event.packet);
+        response.port = port;
+        responses.push_back(response);
+      }
+    }
+  }
+  return responses;
+}
+
+std::vector<Packet> Model::idle(int port, uint64_t gap) {
+  std::vector<Packet> responses;
+  for (const IngressEvent& event : framers[port].idle(gap)) responses.push_back(event.packet);
+  return responses;
+}
+
+void Model::tap_reset() { framers[1].reset(true); }
+
+Packet Model::execute(const Packet& request) {
+  if (opcode_info(request.opcode()).root) return root(request);
+  if (!request.broadcast()) return nodes[request.dest()]->execute(request);
+
+  // Multicast, merged at the root
+  uint32_t responders = 0;
+  uint32_t errors = 0;
+  uint32_t flags = 0;
+  uint32_t count = 0;
+  for (int node = 0; node < build.nodes; node++) {
+    if (!(request.node_mask() & (1u << node))) continue;
+    Packet part = nodes[node]->execute(request);
+    responders |= 1u << node;
+    if (part.status() != TMB_ST_OK) errors |= 1u << node;
+    if (part.payload.size() >= 2) {
+      flags |= part.payload[0];
+      count += part.payload[1];
+    }
+  }
+  uint32_t route = tmb_route_multicast(responders, request.slot_mask());
+  uint32_t status = errors ? TMB_ST_NODE_ERROR : TMB_ST_OK;
+  Packet merged = Packet::response(route, request.opcode(), request.seq(), status, {(errors << 16) | responders, flags, count});
+  merged.port = request.port;
+  return merged;
+}
+
+Packet Model::root(const Packet& request) {
+  const std::vector<uint32_t>& payload = request.payload;
+  uint32_t route = tmb_route_unicast(TMB_DEST_ROOT, 0);
+  auto answer = [&](uint32_t status, std::vector<uint32_t> words) {
+    Packet response = Packet::response(route, request.opcode(), request.seq(), status, std::move(words));
+    response.port = request.port;
+    return response;
+  };
+  auto started = [&](int array) {
+    const ArrayModel& model = *nodes[array / build.slots]->arrays[array % build.slots];
+    uint32_t state = model.visible_state();
+    return state == TMB_ARRAY_WAITING || state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
+           state == TMB_ARRAY_STOPPED || (model.in_flight && state == TMB_ARRAY_DONE);
+  };
+
+  switch (request.opcode()) {
+    case TMB_OP_ROOT_STATUS:
+      return answer(TMB_ST_OK, {1u, static_cast<uint32_t>(build.nodes) | (static_cast<uint32_t>(build.arrays()) << 8) |
+                                        (static_cast<uint32_t>(build.nodes * build.chains_per_node) << 16),
+                                budget, 0u});
+
+    case TMB_OP_READ_COUNTERS: {
+      std::vector<uint32_t> words;
+      for (const FramerModel& framer : framers) {
+        const PortCounters& c = framer.counters;
+        for (uint32_t value : {c.accepted, c.hunt_discards, c.crc_errors, c.header_errors, c.seq_errors, c.duplicates,
+                               c.addr_errors, c.timeouts, c.reset_drops}) {
+          words.push_back(value);
+        }
+      }
+      words.push_back(stale_drops[0]);
+      words.push_back(stale_drops[1]);
+      return answer(TMB_ST_OK, words);
+    }
+
+    case TMB_OP_SET_IDLE: {
+      if (payload.size() != 2 || (payload[0] & 0x3FF00000u) || (payload[1] & 0x3FF00000u)) {
+        return answer(TMB_ST_PARAM_ERROR, {});
+      }
+      for (int port = 0; port < 2; port++) {
+        framers[port].idle_setting.limit = payload[port] & TMB_IDLE_LIMIT_MASK;
+        framers[port].idle_setting.command_enable = payload[port] & TMB_IDLE_COMMAND_ENABLE;
+        framers[port].idle_setting.scan_enable = payload[port] & TMB_IDLE_SCAN_ENABLE;
+      }
+      return answer(TMB_ST_OK, {});
+    }
+
+    case TMB_OP_SET_BUDGET: {
+      if (payload.size() != 1 || (payload[0] >> 16)) return answer(TMB_ST_PARAM_ERROR, {budget});
+      uint32_t value = payload[0];
+      for (int array = 0; array < build.arrays(); array++) {
+        if (started(array) && static_cast<uint32_t>(weight(array)) > value) return answer(TMB_ST_BUDGET_ERROR, {budget});
+      }
+      budget = value;
+      for (auto& node : nodes) node->budget_copy = value;
+      return answer(TMB_ST_OK, {budget});
+    }
+
+    case TMB_OP_SET_RANKS: {
+      if (payload.size() != static_cast<size_t>(build.arrays() / 4)) return answer(TMB_ST_PARAM_ERROR, {});
+      for (int array = 0; array < build.arrays(); array++) ranks[array] = (payload[array / 4] >> (8 * (array % 4))) & 0xFF;
+      return answer(TMB_ST_OK, {});
+    }
+
+    case TMB_OP_READ_POWER: {
+      int words = (build.arrays() + 31) / 32;
+      std::vector<uint32_t> granted(words, 0);
+      std::vector<uint32_t> waiting(words, 0);
+      uint32_t in_use = 0;
+      for (int array = 0; array < build.arrays(); array++) {
+        const ArrayModel& model = *nodes[array / build.slots]->arrays[array % build.slots];
+        uint32_t state = model.visible_state();
+        bool holds = model.granted && (state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
+                                       state == TMB_ARRAY_STOPPED);
+        if (holds) {
+          granted[array / 32] |= 1u << (array % 32);
+          in_use += weight(array);
+        }
+        if (state == TMB_ARRAY_WAITING) waiting[array / 32] |= 1u << (array % 32);
+      }
+      std::vector<uint32_t> result{budget, in_use};
+      result.insert(result.end(), granted.begin(), granted.end());
+      result.insert(result.end(), waiting.begin(), waiting.end());
+      return answer(TMB_ST_OK, result);
+    }
+
+    case TMB_OP_FUSE_READ: return answer(TMB_ST_NOT_SUPPORTED, {});
+    default: return answer(TMB_ST_NOT_SUPPORTED, {});
+  }
+}
+
+// POWER BOUND
+uint64_t lower_bound(const std::vector<ArrayRun>& runs, uint32_t budget) {
+  long double energy = 0;
+  uint64_t longest = 0;
+  std::map<std::pair<int, uint64_t>, int> types;
+  for (const ArrayRun& run : runs) {
+    energy += static_cast<long double>(run.weight) * run.cycles;
+    longest = std::max(longest, run.cycles);
+    types[{run.weight, run.cycles}]++;
+  }
+  uint64_t bound = std::max<uint64_t>(static_cast<uint64_t>((energy + budget - 1) / budget), longest);
+  for (const auto& [type, count] : types) {
+    uint64_t per_wave = budget / type.first;
+    if (per_wave == 0) continue;
+    uint64_t waves = (count + per_wave - 1) / per_wave;
+    bound = std::max(bound, waves * type.second);
+  }
+  return bound;
+}
+
+uint64_t schedule_makespan(const std::vector<ArrayRun>& runs, uint32_t budget, const std::vector<int>& ranks) {
+  // Event-driven version of the scheduler: a grant every two clocks to the best-ranked waiting
+  // array that fits, releases at completion
+  size_t count = runs.size();
+  std::vector<bool> done(count, false);
+  std::vector<bool> granted(count, false);
+  std::vector<uint64_t> finish(count, 0);
+  uint64_t now = 0;
+  uint64_t in_use = 0;
+  size_t finished = 0;
+  while (finished < count) {
+    for (size_t a = 0; a < count; a++) {
+      if (granted[a] && !done[a] && finish[a] <= now) {
+        done[a] = true;
+        in_use -= runs[a].weight;
+        finished++;
+      }
+    }
+    int best = -1;
+    for (size_t a = 0; a < count; a++) {
+      if (granted[a] || in_use + runs[a].weight > budget) continue;
+      if (best < 0 || ranks[a] < ranks[best]) best = static_cast<int>(a);
+    }
+    if (best >= 0) {
+      granted[best] = true;
+      in_use += runs[best].weight;
+      finish[best] = now + runs[best].cycles;
+      now += 2;
+      continue;
+    }
+    uint64_t next = UINT64_MAX;
+    for (size_t a = 0; a < count; a++) {
+      if (granted[a] && !done[a]) next = std::min(next, finish[a]);
+    }
+    if (next == UINT64_MAX) break;
+    now = std::max(now + 1, next);
+  }
+  uint64_t makespan = 0;
+  for (uint64_t f : finish) makespan = std::max(makespan, f);
+  return makespan;
+}
+
+std::vector<int> pack_ranks(const std::vector<ArrayRun>& runs, uint32_t budget) {
+  // Try a few orders and keep the one with the shortest simulated makespan
+  size_t count = runs.size();
+  std::vector<std::vector<size_t>> orders;
+  std::vector<size_t> order(count);
+  std::iota(order.begin(), order.end(), 0);
+  auto by = [&](auto key) {
+    std::vector<size_t> sorted = order;
+    std::stable_sort(sorted.begin(), sorted.end(), [&](size_t a, size_t b) { return key(a) > key(b); });
+    orders.push_back(sorted);
+  };
+  by([&](size_t a) { return static_cast<long double>(runs[a].cycles); });
+  by([&](size_t a) { return static_cast<long double>(runs[a].cycles) * runs[a].weight; });
+  by([&](size_t a) { return static_cast<long double>(runs[a].weight); });
+  by([&](size_t a) { return static_cast<long double>(runs[a].cycles) / runs[a].weight; });
+
+  std::vector<int> best_ranks;
+  uint64_t best_span = UINT64_MAX;
+  for (const std::vector<size_t>& candidate : orders) {
+    std::vector<int> ranks(count);
+    for (size_t position = 0; position < count; position++) {
+      ranks[candidate[position]] = static_cast<int>(std::min<size_t>(position, 255));
+    }
+    uint64_t span = schedule_makespan(runs, budget, ranks);
+    if (span < best_span) {
+      best_span = span;
+      best_ranks = ranks;
+    }
+  }
+  return best_ranks;
+}
+
+// MARCH HELPERS
+uint32_t march_c_minus_element(int index) {
+  uint32_t r0 = tmb_march_op(TMB_KIND_READ, 0);
+  uint32_t r1 = tmb_march_op(TMB_KIND_READ, 1);
+  uint32_t w0 = tmb_march_op(TMB_KIND_WRITE, 0);
+  uint32_t w1 = tmb_march_op(TMB_KIND_WRITE, 1);
+  uint32_t ops[2];
+  switch (index) {
+    case 0: ops[0] = w0; return tmb_march_element(TMB_ORDER_UP, 1, ops);
+    case 1: ops[0] = r0; ops[1] = w1; return tmb_march_element(TMB_ORDER_UP, 2, ops);
+    case 2: ops[0] = r1; ops[1] = w0; return tmb_march_element(TMB_ORDER_UP, 2, ops);
+    case 3: ops[0] = r0; ops[1] = w1; return tmb_march_element(TMB_ORDER_DOWN, 2, ops);
+    case 4: ops[0] = r1; ops[1] = w0; return tmb_march_element(TMB_ORDER_DOWN, 2, ops);
+    default: ops[0] = r0; return tmb_march_element(TMB_ORDER_UP, 1, ops);
+  }
+}
+
+std::vector<uint32_t> march_c_minus() {
+  std::vector<uint32_t> elements;
+  for (int i = 0; i < 6; i++) elements.push_back(march_c_minus_element(i));
+  return elements;
+}
+
+uint64_t algorithm_cycles(const std::vector<uint32_t>& elements, int depth) {
+  uint64_t cycles = 0;
+  for (uint32_t word : elements) {
+    if (word & TMB_ELEMENT_PAUSE) {
+      cycles += word & TMB_PAUSE_MASK;
+    } else {
+      cycles += static_cast<uint64_t>(depth) * (((word >> TMB_ELEMENT_LAST_OP_SHIFT) & 7) + 1);
+    }
+  }
+  return cycles;
+}
+
+}  // namespace tmb

@@ -1,0 +1,271 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <optional>
+#include <set>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "tmb_bits.h"
+#include "tmb_build.h"
+#include "tmb_memory.h"
+#include "tmb_packet.h"
+
+namespace tmb {
+
+// FAIL RECORDS
+struct Record {
+  int slot = 0;
+  int element = 0;
+  int op = 0;
+  bool spare = false;
+  bool register_file = false;
+  int row = 0;
+  int vreg = 0;
+  int vector_element = 0;
+  Bits syndrome;
+
+  std::vector<uint32_t> words() const;
+  static Record from_words(const uint32_t* words);
+  bool operator==(const Record& other) const { return words() == other.words(); }
+  std::string describe() const;
+};
+
+struct RepairRegister {
+  bool row_valid[2] = {false, false};
+  int row[2] = {0, 0};
+  bool col_valid[2] = {false, false};
+  int col[2] = {0, 0};
+
+  std::vector<uint32_t> words() const;
+  static RepairRegister from_words(uint32_t word0, uint32_t word1);
+};
+
+struct Breakpoint {
+  bool valid = false;
+  int slot = 0;
+  int row = 0;
+  int row_mask = 0;
+  bool data = false;
+  Bits data_value;
+  Bits data_mask;
+};
+
+struct RunSettings {
+  bool diagnosis = false;
+  bool raw_view = false;
+  bool stop_on_fail = false;
+  int background = 0;
+  uint32_t background_word = 0;
+};
+
+// Position of the next operation to issue
+struct Cursor {
+  int element = 0;
+  int step = 0;
+  int op = 0;
+};
+
+class NodeModel;
+
+// ARRAY
+class ArrayModel {
+ public:
+  ArrayModel(const BuildConfig& build, int node, int slot, const MemoryFactory& factory);
+
+  int node;
+  int slot;
+  int index;
+  SlotDesc desc;
+  int lane;
+  const BuildConfig& build;
+  std::unique_ptr<ArrayMemory> main;
+  std::unique_ptr<ArrayMemory> spare;
+
+  uint32_t state = TMB_ARRAY_IDLE;
+  RunSettings run;
+  Cursor cursor;
+  uint32_t stop_cause = TMB_STOP_NONE;
+  int stop_element = 0;
+  int stop_op = 0;
+  int stop_row = 0;
+  bool timing_stop_possible = false;  // a stop decided at compare may come, at a point set by timing
+  bool timing_stopped = false;        // the testbench saw such a stop; the model's run is complete
+  bool granted = false;
+  bool in_flight = false;             // started and not yet seen done by the testbench
+  uint64_t time = 0;
+  RepairRegister repair;
+
+  // Fail stream of the run in issue order, and how much of the FIFO the host has acknowledged
+  std::vector<Record> stream;
+  std::vector<Record> production_kept;  // production mode, records that found room
+  size_t acknowledged = 0;
+  uint32_t dropped = 0;
+  uint32_t fail_reads = 0;
+  uint32_t fail_rows = 0;
+  Bits column_map;
+  std::set<std::pair<int, int>> failed_rows;  // (element, row), spare rows as -1 - j
+
+  void start(const RunSettings& settings);
+  void clear();
+  // Runs from the cursor to the end or to an address breakpoint
+  void run_until_stop(const NodeModel& node_model);
+  std::vector<uint32_t> status_words() const;
+  uint32_t visible_state() const;
+  int fifo_occupancy() const;
+  const Record& fifo_record(int offset) const;
+  uint32_t fail_cols() const;
+
+ private:
+  int address_at(int order, int step, int stride_log2) const;
+  bool background_bit(int row, int column) const;
+  Bits pattern(int row, bool polarity, int width) const;
+  int physical_column(int logical) const;
+  Bits to_physical(const Bits& logical) const;
+  Bits to_logical(const Bits& physical) const;
+  int spare_for(int row) const;
+  void append(const Record& record);
+  void note_compare(const NodeModel& node_model, int element, int op, int row, bool spare_hit,
+                    const Bits& main_syndrome, bool spare_valid, const Bits& spare_syndrome,
+                    const Bits& read_data, unsigned bp_pending);
+  Record make_record(int element, int op, int row, bool spare_row_record, bool spare_flag,
+                     const Bits& syndrome) const;
+};
+
+// NODE
+class NodeModel {
+ public:
+  NodeModel(const BuildConfig& build, int node, const MemoryFactory& factory);
+
+  int node;
+  const BuildConfig& build;
+  std::vector<std::unique_ptr<ArrayModel>> arrays;
+  bool configured = false;
+  std::vector<uint32_t> elements;
+  int stride_log2 = 0;
+  uint32_t budget_copy;
+  Breakpoint breakpoints[2];
+
+  Packet execute(const Packet& request);
+  bool has_rdw() const;
+
+ private:
+  Packet answer(const Packet& request, uint32_t status, std::vector<uint32_t> payload) const;
+  Packet answer_flags(const Packet& request, uint32_t status, uint32_t acted, uint32_t refused) const;
+  Packet config_alg(const Packet& request);
+  Packet start(const Packet& request);
+  Packet set_breakpoint(const Packet& request);
+  Packet read_fail(const Packet& request);
+};
+
+// INGRESS
+struct PortCounters {
+  uint32_t accepted = 0;
+  uint32_t hunt_discards = 0;
+  uint32_t crc_errors = 0;
+  uint32_t header_errors = 0;
+  uint32_t seq_errors = 0;
+  uint32_t duplicates = 0;
+  uint32_t addr_errors = 0;
+  uint32_t timeouts = 0;
+  uint32_t reset_drops = 0;
+};
+
+struct IdleSetting {
+  uint32_t limit = TMB_IDLE_LIMIT_RESET;
+  bool command_enable = false;
+  bool scan_enable = true;
+};
+
+// What a framer makes of the words it receives
+struct IngressEvent {
+  enum Kind { kAccepted, kError } kind;
+  Packet packet;  // accepted request, or the framer's error response
+};
+
+class FramerModel {
+ public:
+  FramerModel(const BuildConfig& build, int port) : build_(build), port_(port) {}
+
+  // One word, with the clocks since the previous word of this port
+  std::vector<IngressEvent> word(uint32_t data, uint64_t gap);
+  // The idle limit checked while no word arrives
+  std::vector<IngressEvent> idle(uint64_t gap);
+  void reset(bool counted);
+
+  PortCounters counters;
+  IdleSetting idle_setting;
+  uint32_t expected_seq = 0;
+  bool previous_valid = false;
+
+ private:
+  enum State { kHunt, kRoute, kCommand, kPayload, kCrc };
+  void process(uint32_t data, std::vector<IngressEvent>& events);
+  void finish(uint32_t crc_word, std::vector<IngressEvent>& events);
+  uint32_t address_check(const Packet& packet) const;
+  void error(uint32_t status, std::vector<IngressEvent>& events);
+  bool in_packet() const { return state_ != kHunt; }
+  bool idle_enabled() const;
+
+  const BuildConfig& build_;
+  int port_;
+  State state_ = kHunt;
+  Packet current_;
+  bool have_command_ = false;
+  uint32_t header_time_status_ = TMB_ST_OK;
+  bool scan_ = false;
+};
+
+// WHOLE BLOCK
+class Model {
+ public:
+  Model(const BuildConfig& build, MemoryFactory factory);
+  explicit Model(const BuildConfig& build, uint32_t memory_seed = 1);
+
+  const BuildConfig& build;
+  std::vector<std::unique_ptr<NodeModel>> nodes;
+  FramerModel framers[2];
+  uint32_t budget;
+  std::vector<int> ranks;
+  uint32_t stale_drops[2] = {0, 0};
+
+  // Words arriving on a port (0 parallel, 1 TAP), with the gap in clocks before each; returns the
+  // responses predicted for packets that complete with these words, in order
+  std::vector<Packet> receive(int port, const std::vector<uint32_t>& words, uint64_t gap = 1);
+  std::vector<Packet> receive_packet(int port, const Packet& packet) { return receive(port, packet.frame()); }
+  std::vector<Packet> idle(int port, uint64_t gap);
+  void tap_reset();
+  // Executes a request that passed the ingress
+  Packet execute(const Packet& request);
+  // Lets every started array run to its end or its next address breakpoint
+  void settle();
+
+  int weight(int array) const { return build.desc(array).weight(); }
+  int rank_reset(int array) const;
+
+ private:
+  Packet root(const Packet& request);
+  void make_nodes(const MemoryFactory& factory);
+};
+
+// POWER BOUND
+struct ArrayRun {
+  int weight;
+  uint64_t cycles;
+};
+// Largest of the three terms of the specification's lower bound
+uint64_t lower_bound(const std::vector<ArrayRun>& runs, uint32_t budget);
+// Ranks from a longest-processing-time packing under the budget, lower served first
+std::vector<int> pack_ranks(const std::vector<ArrayRun>& runs, uint32_t budget);
+// Makespan of the two-clock grant scheduler with the given ranks (no overheads)
+uint64_t schedule_makespan(const std::vector<ArrayRun>& runs, uint32_t budget, const std::vector<int>& ranks);
+
+// MARCH HELPERS
+uint32_t march_c_minus_element(int index);
+std::vector<uint32_t> march_c_minus();
+uint64_t algorithm_cycles(const std::vector<uint32_t>& elements, int depth);
+
+}  // namespace tmb

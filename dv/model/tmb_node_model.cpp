@@ -1,0 +1,290 @@
+#include <algorithm>
+
+#include "tmb_model.h"
+
+namespace tmb {
+
+NodeModel::NodeModel(const BuildConfig& build_config, int node_index, const MemoryFactory& factory)
+    : node(node_index), build(build_config), budget_copy(build_config.budget_reset) {
+  for (int slot = 0; slot < build.slots; slot++) {
+    arrays.push_back(std::make_unique<ArrayModel>(build, node, slot, factory));
+  }
+}
+
+Packet NodeModel::answer(const Packet& request, uint32_t status, std::vector<uint32_t> payload) const {
+  uint32_t route = tmb_route_unicast(static_cast<uint32_t>(node), request.slot_mask());
+  Packet response = Packet::response(route, request.opcode(), request.seq(), status, std::move(payload));
+  response.port = request.port;
+  return response;
+}
+
+Packet NodeModel::answer_flags(const Packet& request, uint32_t status, uint32_t acted, uint32_t refused) const {
+  uint32_t flags = (acted & 15u) | ((refused & 15u) << 4);
+  return answer(request, status, {flags, static_cast<uint32_t>(__builtin_popcount(acted))});
+}
+
+bool NodeModel::has_rdw() const {
+  for (uint32_t word : elements) {
+    if (word & TMB_ELEMENT_PAUSE) continue;
+    int last_op = (word >> TMB_ELEMENT_LAST_OP_SHIFT) & 7;
+    for (int op = 0; op <= last_op; op++) {
+      if (((word >> (TMB_ELEMENT_OPS_SHIFT + 3 * op + 1)) & 3) == TMB_KIND_RDW) return true;
+    }
+  }
+  return false;
+}
+
+Packet NodeModel::config_alg(const Packet& request) {
+  for (const auto& array : arrays) {
+    uint32_t state = array->visible_state();
+    if (state == TMB_ARRAY_WAITING || state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
+        state == TMB_ARRAY_STOPPED || (array->in_flight && state != TMB_ARRAY_DONE)) {
+      return answer_flags(request, TMB_ST_STATE_ERROR, 0, 0);
+    }
+  }
+  const std::vector<uint32_t>& payload = request.payload;
+  if (payload.empty()) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, 0);
+  uint32_t header = payload[0];
+  int count = header & TMB_ALG_COUNT_MASK;
+  int stride = (header >> TMB_ALG_STRIDE_SHIFT) & 15;
+  bool reserved = (header & 0xFFFF0FE0u) != 0;
+  int min_addr_bits = 32;
+  for (const SlotDesc& desc : build.slot) min_addr_bits = std::min(min_addr_bits, desc.addr_bits);
+  bool bad = reserved || count == 0 || count > 16 || static_cast<int>(payload.size()) != count + 1 ||
+             stride >= min_addr_bits;
+  for (size_t i = 1; !bad && i < payload.size(); i++) {
+    uint32_t word = payload[i];
+    if (word & TMB_ELEMENT_PAUSE) {
+      if (word & 0x7F000000u) bad = true;
+    } else {
+      if (word & 3u) bad = true;
+      int last_op = (word >> TMB_ELEMENT_LAST_OP_SHIFT) & 7;
+      for (int op = 0; op <= last_op; op++) {
+        if (((word >> (TMB_ELEMENT_OPS_SHIFT + 3 * op + 1)) & 3) == 3) bad = true;
+      }
+    }
+  }
+  if (bad) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, 0);
+  elements.assign(payload.begin() + 1, payload.end());
+  stride_log2 = stride;
+  configured = true;
+  return answer_flags(request, TMB_ST_OK, 0, 0);
+}
+
+Packet NodeModel::start(const Packet& request) {
+  uint32_t mask = request.slot_mask();
+  for (int slot = 0; slot < build.slots; slot++) {
+    if (!(mask & (1u << slot))) continue;
+    uint32_t state = arrays[slot]->visible_state();
+    if (state != TMB_ARRAY_IDLE && state != TMB_ARRAY_DONE) return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+  }
+  bool bad = request.payload.size() != 2 || !configured;
+  if (!bad) {
+    uint32_t flags = request.payload[0];
+    if ((flags >> 6) != 0 || ((flags >> TMB_START_BACKGROUND_SHIFT) & 7) > TMB_BG_WORD) bad = true;
+  }
+  for (int slot = 0; !bad && slot < build.slots; slot++) {
+    if ((mask & (1u << slot)) && !build.slot[slot].two_port && has_rdw()) bad = true;
+  }
+  if (bad) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, mask);
+  for (int slot = 0; slot < build.slots; slot++) {
+    if ((mask & (1u << slot)) && static_cast<uint32_t>(build.slot[slot].weight()) > budget_copy) {
+      return answer_flags(request, TMB_ST_BUDGET_ERROR, 0, mask);
+    }
+  }
+
+  RunSettings settings;
+  uint32_t flags = request.payload[0];
+  settings.diagnosis = flags & TMB_START_DIAGNOSIS;
+  settings.raw_view = flags & TMB_START_RAW_VIEW;
+  settings.stop_on_fail = flags & TMB_START_STOP_ON_FAIL;
+  settings.background = (flags >> TMB_START_BACKGROUND_SHIFT) & 7;
+  settings.background_word = request.payload[1];
+  for (int slot = 0; slot < build.slots; slot++) {
+    if (!(mask & (1u << slot))) continue;
+    arrays[slot]->start(settings);
+    arrays[slot]->run_until_stop(*this);
+  }
+  return answer_flags(request, TMB_ST_OK, mask, 0);
+}
+
+Packet NodeModel::set_breakpoint(const Packet& request) {
+  const std::vector<uint32_t>& payload = request.payload;
+  if (payload.size() < 3) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, 0);
+  uint32_t control = payload[0];
+  int index = control & 1;
+  bool vector_form = control & TMB_BP_VECTOR_FORM;
+  bool data = control & TMB_BP_DATA_COMPARE;
+  int slot = (control >> TMB_BP_SLOT_SHIFT) & 3;
+  bool bad = (control & ~0xF1u) != 0 || payload.size() != (data ? 13u : 3u);
+  Breakpoint bp;
+  bp.valid = true;
+  bp.data = data;
+  bool armed = true;
+  if (!bad && vector_form) {
+    uint32_t vreg = payload[1] & 0x1F;
+    uint32_t element = (payload[1] >> 16) & 0x3F;
+    if ((payload[1] & ~0x003F001Fu) || payload[2] != 0 || element >= static_cast<uint32_t>(build.rf_elements)) {
+      bad = true;
+    } else {
+      int lane = static_cast<int>(element) % build.rf_lanes;
+      int bank = static_cast<int>(vreg) % build.rf_banks;
+      armed = lane == node;
+      slot = -1;
+      for (int s = 0; s < build.slots; s++) {
+        if (build.slot[s].register_file && build.slot[s].rf_bank == bank) slot = s;
+      }
+      bp.slot = slot;
+      bp.row = (static_cast<int>(vreg) / build.rf_banks) * build.rf_elements_per_lane() +
+               static_cast<int>(element) / build.rf_lanes;
+      bp.row_mask = 0xFFF;
+    }
+  } else if (!bad) {
+    if ((payload[1] & ~0xFFFu) || (payload[2] & ~0xFFFu) ||
+        static_cast<int>(payload[1]) >= build.slot[slot].depth) {
+      bad = true;
+    }
+    bp.slot = slot;
+    bp.row = payload[1];
+    bp.row_mask = payload[2];
+  }
+  if (bad) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, 0);
+  if (data) {
+    for (int i = 0; i < 5; i++) {
+      bp.data_value.word[i] = payload[3 + i];
+      bp.data_mask.word[i] = payload[8 + i];
+    }
+  }
+  if (armed) breakpoints[index] = bp;
+  return answer_flags(request, TMB_ST_OK, 0, 0);
+}
+
+Packet NodeModel::read_fail(const Packet& request) {
+  if (request.payload.size() != 1 || (request.payload[0] & ~0xFFu)) return answer(request, TMB_ST_PARAM_ERROR, {});
+  int slot = __builtin_ctz(request.slot_mask());
+  ArrayModel& array = *arrays[slot];
+  int ack = request.payload[0] & 15;
+  int most = (request.payload[0] >> 4) & 15;
+  if (most == 0) most = 8;
+  if (ack > array.fifo_occupancy()) return answer(request, TMB_ST_PARAM_ERROR, {});
+  array.acknowledged += ack;
+  int left = array.fifo_occupancy();
+  int count = std::min({most, left, 8});
+  std::vector<uint32_t> payload{static_cast<uint32_t>(count) | (static_cast<uint32_t>(left) << 4) |
+                                ((array.dropped & 0xFFFF) << 8)};
+  for (int i = 0; i < count; i++) {
+    std::vector<uint32_t> words = array.fifo_record(i).words();
+    payload.insert(payload.end(), words.begin(), words.end());
+  }
+  return answer(request, TMB_ST_OK, payload);
+}
+
+Packet NodeModel::execute(const Packet& request) {
+  uint32_t mask = request.slot_mask();
+  const std::vector<uint32_t>& payload = request.payload;
+  switch (request.opcode()) {
+    case TMB_OP_NOP: return answer_flags(request, TMB_ST_OK, 0, 0);
+    case TMB_OP_ECHO: return answer(request, TMB_ST_OK, payload);
+    case TMB_OP_CONFIG_ALG: return config_alg(request);
+    case TMB_OP_START: return start(request);
+
+    case TMB_OP_STOP: {
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (!(mask & (1u << slot))) continue;
+        const ArrayModel& array = *arrays[slot];
+        bool running = array.in_flight && !array.timing_stopped && array.state != TMB_ARRAY_STOPPED;
+        if (!running) return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+      }
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (mask & (1u << slot)) arrays[slot]->timing_stopped = true;
+      }
+      return answer_flags(request, TMB_ST_OK, mask, 0);
+    }
+
+    case TMB_OP_RESUME: {
+      for (int slot = 0; slot < build.slots; slot++) {
+        if ((mask & (1u << slot)) && arrays[slot]->visible_state() != TMB_ARRAY_STOPPED) {
+          return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+        }
+      }
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (!(mask & (1u << slot))) continue;
+        ArrayModel& array = *arrays[slot];
+        if (array.timing_stopped) {
+          array.timing_stopped = false;
+        } else {
+          array.in_flight = true;
+          array.run_until_stop(*this);
+        }
+      }
+      return answer_flags(request, TMB_ST_OK, mask, 0);
+    }
+
+    case TMB_OP_CLEAR_STATUS: {
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (!(mask & (1u << slot))) continue;
+        uint32_t state = arrays[slot]->visible_state();
+        bool busy = state == TMB_ARRAY_WAITING || state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
+                    (arrays[slot]->in_flight && state == TMB_ARRAY_DONE);
+        if (busy) return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+      }
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (mask & (1u << slot)) arrays[slot]->clear();
+      }
+      return answer_flags(request, TMB_ST_OK, mask, 0);
+    }
+
+    case TMB_OP_SET_BP: return set_breakpoint(request);
+
+    case TMB_OP_CLEAR_BP: {
+      if (payload.size() != 1 || (payload[0] & ~3u)) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, 0);
+      for (int index = 0; index < 2; index++) {
+        if (payload[0] & (1u << index)) breakpoints[index].valid = false;
+      }
+      return answer_flags(request, TMB_ST_OK, 0, 0);
+    }
+
+    case TMB_OP_READ_STATUS: {
+      std::vector<uint32_t> words{static_cast<uint32_t>(node) | (configured ? 1u << 8 : 0) | (budget_copy << 16)};
+      for (const auto& array : arrays) {
+        std::vector<uint32_t> slot_words = array->status_words();
+        words.insert(words.end(), slot_words.begin(), slot_words.end());
+      }
+      return answer(request, TMB_ST_OK, words);
+    }
+
+    case TMB_OP_READ_FAIL: return read_fail(request);
+
+    case TMB_OP_READ_REPAIR: {
+      int slot = __builtin_ctz(mask);
+      return answer(request, TMB_ST_OK, arrays[slot]->repair.words());
+    }
+
+    case TMB_OP_WRITE_REPAIR: {
+      int slot = __builtin_ctz(mask);
+      ArrayModel& array = *arrays[slot];
+      uint32_t state = array.visible_state();
+      if ((state != TMB_ARRAY_IDLE && state != TMB_ARRAY_DONE) || (array.in_flight && state == TMB_ARRAY_DONE)) {
+        return answer(request, TMB_ST_STATE_ERROR, array.repair.words());
+      }
+      if (payload.size() != 2) return answer(request, TMB_ST_PARAM_ERROR, array.repair.words());
+      bool reserved = (payload[0] & 0xE000E000u) || (payload[1] & 0xFFFC0000u);
+      RepairRegister repair = RepairRegister::from_words(payload[0], payload[1]);
+      const SlotDesc& desc = build.slot[slot];
+      bool range = repair.row[0] >= desc.depth || repair.row[1] >= desc.depth || repair.col[0] >= desc.width ||
+                   repair.col[1] >= desc.width;
+      if (reserved || range) return answer(request, TMB_ST_PARAM_ERROR, array.repair.words());
+      array.repair = repair;
+      return answer(request, TMB_ST_OK, repair.words());
+    }
+
+    case TMB_OP_RUN_RA:
+    case TMB_OP_APPLY_RA:
+    case TMB_OP_SCAN_CONFIG: return answer_flags(request, TMB_ST_NOT_SUPPORTED, 0, 0);
+    case TMB_OP_READ_RA:
+    case TMB_OP_SCAN_READ: return answer(request, TMB_ST_NOT_SUPPORTED, {});
+    default: return answer(request, TMB_ST_NOT_SUPPORTED, {});
+  }
+}
+
+}  // namespace tmb

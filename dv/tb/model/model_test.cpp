@@ -1,0 +1,141 @@
+// Self-checks of the reference model against hand-worked cases of the specification.
+#include <cstdio>
+#include <string>
+
+#include "tmb_model.h"
+
+using namespace tmb;
+
+static int passed = 0;
+static int failed = 0;
+
+static void check(bool condition, const std::string& name) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL %s\n", name.c_str());
+  }
+}
+
+// A stuck-at cell on top of an ideal memory
+class StuckMemory : public IdealMemory {
+ public:
+  StuckMemory(int depth, int width, int row, int bit, bool value)
+      : IdealMemory(depth, width, 7), row_(row), bit_(bit), value_(value) {}
+  Bits read(int row, uint64_t time) override {
+    Bits data = IdealMemory::read(row, time);
+    if (row == row_) data.set(bit_, value_);
+    return data;
+  }
+
+ private:
+  int row_;
+  int bit_;
+  bool value_;
+};
+
+static void crc_cases() {
+  // "123456789" as bytes is the standard check value 0xCBF43926; here 8 bytes "12345678"
+  uint32_t crc = packet_crc({0x34333231u, 0x38373635u});
+  check(crc == 0x9AE0DAAFu, "crc of 12345678");
+}
+
+static void bound_cases() {
+  // Sixteen identical arrays of which thirteen fit: the wave term decides
+  std::vector<ArrayRun> runs(16, ArrayRun{76, 1000});
+  uint32_t budget = 1000;
+  uint64_t bound = lower_bound(runs, budget);
+  check(bound == 2000, "wave term of sixteen arrays, thirteen per wave");
+  std::vector<int> ranks = pack_ranks(runs, budget);
+  uint64_t span = schedule_makespan(runs, budget, ranks);
+  check(span >= bound && span <= bound * 11 / 10, "identical arrays scheduled within 110%");
+}
+
+static void march_cases() {
+  BuildConfig build = BuildConfig::small();
+  Model model(build);
+  NodeModel& node = *model.nodes[0];
+  std::vector<uint32_t> alg = march_c_minus();
+  std::vector<uint32_t> config{static_cast<uint32_t>(alg.size())};
+  config.insert(config.end(), alg.begin(), alg.end());
+  Packet response = node.execute(Packet::request(tmb_route_unicast(0, 0), TMB_OP_CONFIG_ALG, 0, config));
+  check(response.status() == TMB_ST_OK, "config march c-");
+  response = node.execute(Packet::request(tmb_route_unicast(0, 1), TMB_OP_START, 1, {TMB_START_DIAGNOSIS, 0}));
+  check(response.status() == TMB_ST_OK, "start");
+  check(node.arrays[0]->state == TMB_ARRAY_DONE && node.arrays[0]->stream.empty(), "fault-free march c-");
+  check(algorithm_cycles(alg, 4096) == 40960, "march c- is 10N");
+
+  // Stuck-at 0 at row 5 bit 3 of node 1 slot 3 (1R1W, 16 bits)
+  Model faulty(build, [](int array, bool spare, int depth, int width) -> std::unique_ptr<ArrayMemory> {
+    if (array == 7 && !spare) return std::make_unique<StuckMemory>(depth, width, 5, 3, false);
+    return std::make_unique<IdealMemory>(depth, width, 3);
+  });
+  NodeModel& node1 = *faulty.nodes[1];
+  node1.execute(Packet::request(tmb_route_unicast(1, 0), TMB_OP_CONFIG_ALG, 0, config));
+  node1.execute(Packet::request(tmb_route_unicast(1, 8), TMB_OP_START, 1, {TMB_START_DIAGNOSIS, 0}));
+  const ArrayModel& array = *node1.arrays[3];
+  // r1 fails in elements 2 and 4: two records
+  check(array.stream.size() == 2, "stuck-at 0 gives two records");
+  if (array.stream.size() == 2) {
+    check(array.stream[0].element == 2 && array.stream[0].op == 0 && array.stream[0].row == 5,
+          "first record position");
+    check(array.stream[0].syndrome.word[0] == 8u, "syndrome bit 3");
+  }
+  check(array.fail_rows == 2 && array.fail_cols() == 1 && array.fail_reads == 2, "counters");
+
+  // Raw view: the same fault is also seen with spare columns in the width
+  node1.execute(Packet::request(tmb_route_unicast(1, 8), TMB_OP_CLEAR_STATUS, 2, {}));
+  node1.execute(Packet::request(tmb_route_unicast(1, 8), TMB_OP_START, 3, {TMB_START_DIAGNOSIS | TMB_START_RAW_VIEW, 0}));
+  check(array.stream.size() == 2, "raw view records");
+}
+
+static void framer_cases() {
+  BuildConfig build = BuildConfig::small();
+  Model model(build);
+  Packet nop = Packet::request(tmb_route_unicast(0, 0), TMB_OP_NOP, 0, {});
+  std::vector<Packet> responses = model.receive_packet(0, nop);
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_OK, "nop accepted");
+
+  // Duplicate of the previous packet
+  responses = model.receive_packet(0, nop);
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_DUPLICATE, "duplicate");
+
+  // Bad CRC
+  std::vector<uint32_t> words = Packet::request(tmb_route_unicast(0, 0), TMB_OP_NOP, 1, {}).frame();
+  words.back() ^= 1;
+  responses = model.receive(0, words);
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_CRC_ERROR, "crc error");
+
+  // A false sync followed by a real packet in its header words
+  std::vector<uint32_t> good = Packet::request(tmb_route_unicast(0, 0), TMB_OP_NOP, 1, {}).frame();
+  std::vector<uint32_t> stream{TMB_SYNC_WORD, 0xFFFFFFFFu};
+  stream.insert(stream.end(), good.begin(), good.end());
+  responses = model.receive(0, stream);
+  check(responses.size() == 2 && responses[0].status() == TMB_ST_HEADER_ERROR && responses[1].status() == TMB_ST_OK,
+        "rehunt after a false sync");
+
+  // After a reset, 255 is a sequence error
+  model.tap_reset();
+  responses = model.receive_packet(1, Packet::request(tmb_route_unicast(0, 0), TMB_OP_NOP, 255, {}));
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_SEQ_ERROR, "seq 255 after reset");
+
+  // Address errors
+  responses = model.receive_packet(0, Packet::request(tmb_route_unicast(9, 0), TMB_OP_NOP, 2, {}));
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_ADDR_ERROR, "node out of range");
+  responses = model.receive_packet(0, Packet::request(tmb_route_multicast(0xF, 1), TMB_OP_READ_FAIL, 2, {0}));
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_ADDR_ERROR, "multicast read");
+  responses = model.receive_packet(0, Packet::request(tmb_route_multicast(0xF, 0), TMB_OP_NOP, 2, {}));
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_OK && responses[0].payload.size() == 3 &&
+            responses[0].payload[0] == 0xF,
+        "merged nop");
+}
+
+int main() {
+  crc_cases();
+  bound_cases();
+  march_cases();
+  framer_cases();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
