@@ -130,8 +130,11 @@ to 50 MHz, asynchronous to ``clk``.
        both sides are empty and boot is done. IDCODE, BYPASS and STATUS keep working.
 
 ``rst_n`` is synchronized inside the block (asynchronous assertion, synchronous release). No port
-accepts a word while the logic behind it is in reset or booting: ``port_in_ready`` is low and PACKET's
-``in_ready`` is captured as 0. Boot runs after every core reset and ends with ``boot_done`` high. Control
+accepts a word while the logic behind it is in reset or booting: ``port_in_ready`` is low from the second
+rising edge of ``clk`` after ``rst_n`` falls until boot is done, and PACKET's ``in_ready`` is captured
+as 0. No stale response word is returned through PACKET after a core reset. With blank fuses boot ends
+within 20,000 clocks after the release of ``rst_n``. While the core is in reset or booting, STATUS
+reads zero in bits 2:0. A command that reads counters counts itself among the accepted packets. Boot runs after every core reset and ends with ``boot_done`` high. Control
 state is reset, and array contents are not.
 
 Top-level ports
@@ -212,6 +215,11 @@ Top-level ports
      - level: some array is done, some array has failed, since its last CLEAR_STATUS
 
 Functional accesses use the array's repaired view (below), so a repaired array behaves as a good one.
+Each array contains a main RAM of depth x (W+2) bits and a spare-row RAM of 2 x (W+2) bits, where W is
+the array's width. RAM bit b is physical column b, so the spare columns are bits W and W+1. Main RAM row
+r is physical row r, and spare-row RAM row j is spare row j. In the RTL hierarchy the path of a RAM
+instance contains the generate scope ``g_node[n]`` of its node and ``g_slice[s]`` of its slot, and its
+last name is ``main_ram`` or ``spare_ram``.
 While ``test_active`` is high, functional reads return zero and functional writes are ignored. Address
 bits above the array's address width and data bits above its width are ignored on inputs and zero on
 outputs.
