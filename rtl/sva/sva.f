@@ -1,1 +1,7 @@
 rtl/sva/tmb_fifo_checker.sv
+-f rtl/sva/tap_sva.f
+-f rtl/sva/ingress_sva.f
+-f rtl/sva/fabric_sva.f
+-f rtl/sva/root_sva.f
+-f rtl/sva/fabric_root_sva.f
+-f rtl/sva/array_sva.f

@@ -1,6 +1,5 @@
 // Handshake and occupancy properties of tmb_fifo.
 module tmb_fifo_checker #(
-    parameter int WIDTH = 32,
     parameter int DEPTH = 4,
     localparam int COUNT_BITS = $clog2(DEPTH + 1)
 ) (
@@ -28,7 +27,6 @@ module tmb_fifo_checker #(
 endmodule
 
 bind tmb_fifo tmb_fifo_checker #(
-    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) fifo_checker (
     .clk(clk),
