@@ -1,0 +1,126 @@
+// C++ harness top: tmb_top with its build constants passed to the harness at time zero.
+module tmb_harness_top
+  import tmb_pkg::*;
+  import tmb_build_pkg::*;
+(
+    // CLOCKS AND RESETS
+    input logic clk,
+    input logic rst_n,
+    input logic tck,
+    input logic trst_n,
+
+    // TAP
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_enable,
+
+    // PARALLEL TEST PORT
+    input  logic        port_in_valid,
+    output logic        port_in_ready,
+    input  logic [31:0] port_in_data,
+    output logic        port_out_valid,
+    input  logic        port_out_ready,
+    output logic [31:0] port_out_data,
+
+    // ARRAYS
+    input  logic [ARRAYS-1:0]                    func_read,
+    input  logic [ARRAYS-1:0][     ROW_BITS-1:0] func_read_addr,
+    output logic [ARRAYS-1:0][MAX_DATA_BITS-1:0] func_read_data,
+    input  logic [ARRAYS-1:0]                    func_write,
+    input  logic [ARRAYS-1:0][     ROW_BITS-1:0] func_write_addr,
+    input  logic [ARRAYS-1:0][MAX_DATA_BITS-1:0] func_write_data,
+    output logic [ARRAYS-1:0]                    test_active,
+
+    // SCAN
+    output logic [NODES-1:0]                      scan_clk,
+    output logic [NODES-1:0]                      scan_enable,
+    output logic [NODES-1:0][CHAINS_PER_NODE-1:0] scan_in,
+    input  logic [NODES-1:0][CHAINS_PER_NODE-1:0] scan_out,
+
+    // FUSE MACRO
+    output logic fuse_clk,
+    output logic fuse_select,
+    output logic fuse_data_out,
+    input  logic fuse_data_in,
+    input  logic fuse_busy,
+
+    // STATUS
+    output logic boot_done,
+    output logic boot_error,
+    output logic irq_done,
+    output logic irq_fail
+);
+
+  import "DPI-C" function void tmb_harness_build(
+    input int nodes,
+    input int slots,
+    input int chains_per_node,
+    input int vector_words,
+    input int budget_reset,
+    input int rf_vregs,
+    input int rf_elements,
+    input int idcode
+  );
+
+  import "DPI-C" function void tmb_harness_slot(
+    input int slot,
+    input int two_port,
+    input int depth,
+    input int addr_bits,
+    input int width,
+    input int latency,
+    input int register_file,
+    input int rf_bank
+  );
+
+  // BUILD CONSTANTS
+  initial begin
+    tmb_harness_build(NODES, SLOTS, CHAINS_PER_NODE, VECTOR_WORDS, BUDGET_RESET, RF_VREGS,
+                      RF_ELEMENTS, IDCODE_DEFAULT);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      tmb_harness_slot(slot, 32'(SLOT_TWO_PORT[slot]), SLOT_DEPTH[slot], SLOT_ADDR_BITS[slot],
+                       SLOT_WIDTH[slot], SLOT_LATENCY[slot], 32'(SLOT_RF[slot]),
+                       SLOT_RF_BANK[slot]);
+    end
+  end
+
+  // DEVICE UNDER TEST
+  tmb_top u_top (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tck            (tck),
+      .trst_n         (trst_n),
+      .tms            (tms),
+      .tdi            (tdi),
+      .tdo            (tdo),
+      .tdo_enable     (tdo_enable),
+      .port_in_valid  (port_in_valid),
+      .port_in_ready  (port_in_ready),
+      .port_in_data   (port_in_data),
+      .port_out_valid (port_out_valid),
+      .port_out_ready (port_out_ready),
+      .port_out_data  (port_out_data),
+      .func_read      (func_read),
+      .func_read_addr (func_read_addr),
+      .func_read_data (func_read_data),
+      .func_write     (func_write),
+      .func_write_addr(func_write_addr),
+      .func_write_data(func_write_data),
+      .test_active    (test_active),
+      .scan_clk       (scan_clk),
+      .scan_enable    (scan_enable),
+      .scan_in        (scan_in),
+      .scan_out       (scan_out),
+      .fuse_clk       (fuse_clk),
+      .fuse_select    (fuse_select),
+      .fuse_data_out  (fuse_data_out),
+      .fuse_data_in   (fuse_data_in),
+      .fuse_busy      (fuse_busy),
+      .boot_done      (boot_done),
+      .boot_error     (boot_error),
+      .irq_done       (irq_done),
+      .irq_fail       (irq_fail)
+  );
+
+endmodule

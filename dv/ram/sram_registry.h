@@ -1,0 +1,59 @@
+#ifndef TMB_SRAM_REGISTRY_H
+#define TMB_SRAM_REGISTRY_H
+
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "sram_model.h"
+
+namespace tmb {
+
+// Every RAM model instance registers here under its hierarchical path at time zero. The node and
+// slot of an instance are the indices of the first path scopes whose names contain "node" and
+// "slot" (or "slice"). A path with neither but an indexed "array" scope takes that index as the
+// array number, node * 4 + slot. An instance is a spare-row RAM when a scope below the slot
+// contains "spare".
+struct SramInstance {
+  std::string path;
+  int depth = 0;
+  int width = 0;
+  bool two_port = false;
+  int node = -1;
+  int slot = -1;
+  bool spare = false;
+  std::unique_ptr<SramModel> model;
+};
+
+class SramRegistry {
+ public:
+  static SramRegistry& get();
+
+  void reset(uint64_t seed);
+  void set_cycle(uint64_t cycle) { cycle_ = cycle; }
+  uint64_t cycle() const { return cycle_; }
+
+  int add(const std::string& path, int depth, int width, bool two_port);
+  SramInstance& at(int handle) { return *instances_.at(handle); }
+  size_t size() const { return instances_.size(); }
+  const std::vector<std::unique_ptr<SramInstance>>& instances() const { return instances_; }
+
+  // Fills node, slot and spare from the paths; false with a message on a missing or double match
+  bool map_instances(std::string& message);
+  SramInstance* find(int node, int slot, bool spare);
+
+  // Access faults (an address beyond the depth) seen by the DPI calls
+  void note_error(const std::string& message);
+  const std::vector<std::string>& errors() const { return errors_; }
+
+ private:
+  uint64_t seed_ = 0;
+  uint64_t cycle_ = 0;
+  std::vector<std::unique_ptr<SramInstance>> instances_;
+  std::vector<std::string> errors_;
+};
+
+}  // namespace tmb
+
+#endif

@@ -1,0 +1,4 @@
+-f rtl/pkg_large.f
+-f rtl/design.f
+-f dv/ram/ram.f
+-f rtl/sva/sva.f
