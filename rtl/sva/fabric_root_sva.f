@@ -1,0 +1,3 @@
+rtl/sva/tmb_inject_checker.sv
+rtl/sva/tmb_merge_checker.sv
+rtl/sva/tmb_egress_checker.sv

@@ -1,0 +1,176 @@
+// Handshake and reservation properties of tmb_egress.
+module tmb_egress_checker
+  import tmb_pkg::*;
+#(
+    parameter int BUFFER_WORDS = 128,
+    localparam int COUNT_BITS = $clog2(BUFFER_WORDS + 1),
+    localparam int RESERVE_BITS = COUNT_BITS + 1,
+    localparam int SOURCES = 4,
+    localparam int PORTS = 2,
+    localparam int SIZE_BITS = 7
+) (
+    input logic                                  clk,
+    input logic                                  rst,
+    input logic                                  tap_reset,
+    input logic  [SOURCES-1:0]                   source_valid,
+    input logic  [SOURCES-1:0]                   source_ready,
+    input flit_t [SOURCES-1:0]                   source_flit,
+    input logic  [  PORTS-1:0]                   port_flush,
+    input logic  [  PORTS-1:0]                   reserve_request,
+    input logic  [  PORTS-1:0][   SIZE_BITS-1:0] reserve_words,
+    input logic  [  PORTS-1:0]                   reserve_grant,
+    input logic  [  PORTS-1:0]                   release_valid,
+    input logic  [  PORTS-1:0][   SIZE_BITS-1:0] release_words,
+    input logic  [  PORTS-1:0]                   out_valid,
+    input logic  [  PORTS-1:0]                   out_ready,
+    input word_t [  PORTS-1:0]                   out_data,
+    input logic  [  PORTS-1:0]                   fifo_push,
+    input logic  [  PORTS-1:0]                   fifo_full,
+    input logic  [  PORTS-1:0][  COUNT_BITS-1:0] fifo_count,
+    input logic  [  PORTS-1:0]                   start_write,
+    input logic  [  PORTS-1:0]                   queue_release,
+    input logic  [  PORTS-1:0][RESERVE_BITS-1:0] release_size,
+    input logic  [  PORTS-1:0][RESERVE_BITS-1:0] reserved,
+    input logic  [  PORTS-1:0][RESERVE_BITS-1:0] reserved_up,
+    input logic  [  PORTS-1:0][RESERVE_BITS-1:0] reserved_down
+);
+
+  // SOURCE HANDSHAKES
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    logic flush;
+    logic open;
+
+    // The TAP framer may withdraw its error response when its port is reset.
+    assign flush = (s == SOURCES - 1) && tap_reset;
+
+    assert property (@(posedge clk) disable iff (rst)
+        source_valid[s] && !source_ready[s] && !flush |=> source_valid[s]
+        && $stable(
+        source_flit[s]
+    ))
+    else $error("tmb_egress: source %0d dropped or changed a waiting flit", s);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        open <= 1'b0;
+      end else if (source_valid[s] && source_ready[s]) begin
+        open <= !source_flit[s].last;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (rst)
+        source_valid[s] && source_ready[s] |-> (source_flit[s].first == !open)
+        && !(source_flit[s].first && source_flit[s].last))
+    else $error("tmb_egress: source %0d broke packet framing", s);
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      source_valid[2] |-> source_flit[2].port == PORT_PARALLEL)
+  else $error("tmb_egress: parallel framer response tagged for the TAP");
+
+  assert property (@(posedge clk) disable iff (rst)
+      source_valid[3] |-> source_flit[3].port == PORT_TAP)
+  else $error("tmb_egress: TAP framer response tagged for the parallel port");
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+
+    // OUTPUT STREAM
+    assert property (@(posedge clk) disable iff (rst)
+        out_valid[p] && !out_ready[p] && !port_flush[p] |=> out_valid[p]
+        && $stable(
+        out_data[p]
+    ))
+    else $error("tmb_egress: port %0d output word dropped or changed while waiting", p);
+
+    // RESERVATION REQUESTS
+    assert property (@(posedge clk) disable iff (rst)
+        reserve_request[p] && !reserve_grant[p] && !port_flush[p] |=> reserve_request[p]
+        && $stable(
+        reserve_words[p]
+    ))
+    else $error("tmb_egress: port %0d reservation request withdrawn before its grant", p);
+
+    assert property (@(posedge clk) disable iff (rst)
+        release_valid[p] && !port_flush[p] |-> RESERVE_BITS'(release_words[p]) <= reserved[p])
+    else $error("tmb_egress: port %0d framer released more than it reserved", p);
+
+    // RESERVATION COUNT
+    assert property (@(posedge clk) disable iff (rst) reserved[p] <= RESERVE_BITS'(BUFFER_WORDS))
+    else $error("tmb_egress: port %0d reservations above the buffer size", p);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !port_flush[p] |-> (RESERVE_BITS + 1)'(reserved_down[p])
+        <= (RESERVE_BITS + 1)'(reserved[p]) + (RESERVE_BITS + 1)'(reserved_up[p]))
+    else $error("tmb_egress: port %0d reservation count below zero", p);
+
+    // RESPONSE SIZE
+    // Words of the response being written, from its sync word on
+    logic open;
+    logic [RESERVE_BITS:0] written;
+
+    always_ff @(posedge clk) begin
+      if (rst || port_flush[p]) begin
+        open <= 1'b0;
+        written <= '0;
+      end else if (start_write[p]) begin
+        open <= 1'b1;
+        written <= (RESERVE_BITS + 1)'(1);
+      end else if (queue_release[p]) begin
+        open <= 1'b0;
+        written <= '0;
+      end else if (fifo_push[p]) begin
+        written <= written + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (rst)
+        queue_release[p] |-> written + 1'b1 <= (RESERVE_BITS + 1)'(release_size[p]))
+    else $error("tmb_egress: port %0d response longer than its reservation", p);
+
+    assert property (@(posedge clk) disable iff (rst)
+        queue_release[p] |-> release_size[p] <= reserved[p])
+    else $error("tmb_egress: port %0d response queued without a reservation", p);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !port_flush[p] |-> (RESERVE_BITS + 1)'(fifo_count[p]) + (RESERVE_BITS + 1)'(reserved[p]) - written
+        <= (RESERVE_BITS + 1)'(BUFFER_WORDS))
+    else $error("tmb_egress: port %0d buffer and reservations exceed its size", p);
+
+    assert property (@(posedge clk) disable iff (rst) open |-> !fifo_full[p])
+    else $error("tmb_egress: port %0d response stalled on a full buffer", p);
+
+    // COVERAGE
+    cover property (@(posedge clk) disable iff (rst) reserve_request[p] && !reserve_grant[p]);
+    cover property (@(posedge clk) disable iff (rst) out_valid[p] && !out_ready[p]);
+  end
+
+endmodule
+
+bind tmb_egress tmb_egress_checker #(
+    .BUFFER_WORDS(BUFFER_WORDS)
+) egress_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .tap_reset      (tap_reset),
+    .source_valid   (source_valid),
+    .source_ready   (source_ready),
+    .source_flit    (source_flit),
+    .port_flush     (port_flush),
+    .reserve_request(reserve_request),
+    .reserve_words  (reserve_words),
+    .reserve_grant  (reserve_grant),
+    .release_valid  (release_valid),
+    .release_words  (release_words),
+    .out_valid      (out_valid),
+    .out_ready      (out_ready),
+    .out_data       (out_data),
+    .fifo_push      (fifo_push),
+    .fifo_full      (fifo_full),
+    .fifo_count     (fifo_count),
+    .start_write    (start_write),
+    .queue_release  (queue_release),
+    .release_size   (release_size),
+    .reserved       (reserved),
+    .reserved_up    (reserved_up),
+    .reserved_down  (reserved_down)
+);
