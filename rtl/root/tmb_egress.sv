@@ -146,7 +146,10 @@ module tmb_egress
       end
     end
 
-    assign pick_stale = (source_flit[pick].epoch != port_epoch[p]);
+    // A framer's own error responses belong to its current session, because a port reset empties
+    // the framer, so only ring and root responses are checked against the epoch.
+    assign pick_stale = (source_flit[pick].epoch != port_epoch[p])
+        && (pick != SOURCE_PARALLEL) && (pick != SOURCE_TAP);
     assign active = (state[p] == WRITE_IDLE) ? pick : source;
     assign flit = source_flit[active];
     assign flit_valid = source_valid[active];

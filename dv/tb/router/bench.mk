@@ -1,0 +1,55 @@
+TEST_TARGETS += test-router
+
+# The bench runs a ring of the small build's four routers, and a few tests again on the large
+# build's sixteen.
+ROUTER_OUT := $(BUILD)/router
+ROUTER_FILES = -f rtl/pkg_$(1).f -f rtl/if/if.f -f rtl/common/common.f -f rtl/fabric/fabric.f \
+	rtl/sva/tmb_fifo_checker.sv -f rtl/sva/fabric_sva.f dv/tb/router/tb_router.sv
+ROUTER_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.sv rtl/fabric/*.sv \
+	rtl/sva/tmb_fifo_checker.sv rtl/sva/tmb_ring_*.sv rtl/*.f rtl/*/*.f dv/tb/router/*)
+ROUTER_TESTS := small:random:1 small:random:2 small:random:3 small:random:4 small:random:5 \
+	small:random:6 small:random:7 small:random:8 small:stall:11 small:stall:12 small:stall:13 \
+	small:long_scan:21 small:long_scan:22 small:burst:31 small:burst:32 small:reset:41 \
+	small:reset:42 small:reset:43 small:tp_unicast:1 small:tp_broadcast:1 small:tp_scan:1 \
+	small:tp_response:1 small:latency:1 small:scan_hold:1 large:random:51 large:stall:52 \
+	large:reset:53 large:tp_unicast:1 large:tp_broadcast:1 large:tp_scan:1 large:tp_response:1 \
+	large:latency:1 large:scan_hold:1
+
+# Runs every test with the binaries under $(1), passing $(2) as extra arguments.
+define router_run
+	@pass=0; fail=0; \
+	for entry in $(ROUTER_TESTS); do \
+	  build=$${entry%%:*}; test=$${entry#*:}; name=$${test%%:*}; seed=$${test##*:}; \
+	  log=$(1)/$$build/$$name-$$seed.log; \
+	  if $(1)/$$build/Vtb_router +test=$$name +seed=$$seed +verilator+rand+reset+2 \
+	      +verilator+seed+$$seed $(2) > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    pass=$$((pass + 1)); echo "router $$build $$name seed $$seed: pass"; \
+	  else \
+	    fail=$$((fail + 1)); echo "router $$build $$name seed $$seed: FAIL (see $$log)"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+endef
+
+$(ROUTER_OUT)/sim/%/Vtb_router: $(ROUTER_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(call ROUTER_FILES,$*) \
+	  --top-module tb_router -Mdir $(@D)
+
+$(ROUTER_OUT)/cov/%/Vtb_router: $(ROUTER_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
+	  $(call ROUTER_FILES,$*) --top-module tb_router -Mdir $(@D)
+
+.PHONY: test-router cov-router
+
+test-router: $(ROUTER_OUT)/sim/small/Vtb_router $(ROUTER_OUT)/sim/large/Vtb_router
+	$(call router_run,$(ROUTER_OUT)/sim,)
+
+cov-router: $(ROUTER_OUT)/cov/small/Vtb_router $(ROUTER_OUT)/cov/large/Vtb_router
+	rm -f $(ROUTER_OUT)/cov/*/*.dat
+	$(call router_run,$(ROUTER_OUT)/cov,\
+	  +verilator+coverage+file+$(ROUTER_OUT)/cov/$$build/$$name-$$seed.dat)
+	verilator_coverage --write $(ROUTER_OUT)/cov/router.dat $(ROUTER_OUT)/cov/*/*.dat
+	verilator_coverage --annotate $(ROUTER_OUT)/cov/annotated --annotate-min 1 \
+	  $(ROUTER_OUT)/cov/router.dat | tail -3
