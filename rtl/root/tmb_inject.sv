@@ -3,7 +3,7 @@ module tmb_inject
   import tmb_pkg::*;
   import tmb_build_pkg::*;
 #(
-    parameter  int CMD_CREDITS = HEADER_WORDS + MAX_CMD_PAYLOAD + 5,  // first router's input buffer
+    parameter  int CMD_CREDITS = HEADER_WORDS + MAX_CMD_PAYLOAD + 4,  // first router's input buffer
     localparam int CREDIT_BITS = $clog2(CMD_CREDITS + 1)
 ) (
     input logic clk,
