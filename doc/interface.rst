@@ -121,7 +121,8 @@ to 50 MHz, asynchronous to ``clk``.
    * - ``trst_n`` low, or the TAP entering Test-Logic-Reset
      - TAP controller, IR (to IDCODE), the TCK sides of the crossing
      - The TAP port's framer drops a partial packet (counted in ``reset_drops``), returns to hunt and
-       expects sequence 0 with no previous packet. The clk sides of both TAP FIFOs are flushed. The
+       expects sequence 0 with no previous packet. Accepted TAP packets that have not started to
+       leave the framer are dropped too, and stay counted in ``accepted``. The clk sides of both TAP FIFOs are flushed. The
        TAP port's epoch advances, so responses queued or in flight for the TAP are dropped. Running
        tests, the parallel port and every other state are untouched.
    * - ``rst_n`` low
@@ -407,7 +408,8 @@ Giving up a packet
 ~~~~~~~~~~~~~~~~~~
 
 The idle limit gives up a packet when the gap between two of its words, from its sync word on, exceeds
-``limit`` clocks. It is enabled separately for scan data packets (on after reset) and for command packets
+``limit`` clocks. Only clocks in which the framer could take a word count, so a framer held by its own
+egress reservation or store never times a packet out. It is enabled separately for scan data packets (on after reset) and for command packets
 (off after reset). Until its command word has arrived a packet counts as a command packet. A
 given-up packet counts in ``timeouts`` and is answered with TIMEOUT. A reset of the port also gives up a
 partial packet, counted in ``reset_drops`` with no response. A given-up scan packet whose start has left
@@ -417,7 +419,7 @@ Egress reservations and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each port has an egress buffer of 128 words. When a framer accepts a header it reserves room for the
-packet's largest response plus four words (sync, route, command and CRC), and it takes no further word
+largest response of the packet's opcode in either build plus four words (sync, route, command and CRC), and it takes no further word
 until the reservation is granted. A header error reserves four words. The reservation is released when
 the response is queued, or at the tail of a scan packet that passed. So the egress never refuses a
 response, and the ring never waits on a slow or stopped reader. A reader that stops reading stalls only
@@ -438,7 +440,12 @@ A root command is a fence for the whole block. It waits until every ring command
 either port has been answered, and no ring packet is injected from either port while it waits or runs.
 So a fuse program follows earlier repair-register writes, and a budget change follows earlier starts.
 Scan data packets are posted. They travel the whole ring and return to the root, which counts their
-tails.
+tails. A node takes its slice of a scan data packet when it is the packet's unicast destination or is in
+its broadcast mask.
+
+The ring carries each word on a command and a response channel with credit flow control. A response
+crosses a node in two clocks and a command packet leaves a node in the clock after its last word has
+arrived there.
 
 A multicast command is delivered to every node of its mask. Each node answers it with a node response,
 and the root merges them into one response when every node of the mask has answered. The merge table

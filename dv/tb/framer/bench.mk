@@ -1,0 +1,65 @@
+FRAMER_TB := dv/tb/framer
+FRAMER_OUT := $(BUILD)/framer
+FRAMER_SOURCES := \
+	-f rtl/if/if.f \
+	-f rtl/common/common.f \
+	-f rtl/ingress/ingress.f \
+	-f rtl/sva/ingress_sva.f \
+	rtl/sva/tmb_fifo_checker.sv \
+	$(FRAMER_TB)/tmb_framer_bench.sv
+FRAMER_CPP := $(CURDIR)/$(FRAMER_TB)/framer_tb.cpp $(CURDIR)/$(FRAMER_TB)/framer_model.cpp
+FRAMER_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.sv rtl/ingress/*.sv \
+	rtl/*.f rtl/*/*.f rtl/sva/tmb_framer_checker.sv rtl/sva/tmb_fifo_checker.sv $(FRAMER_TB)/*)
+FRAMER_SEED ?= 1
+
+# Frame lock is measured on 100,000 corrupted packets per port in the large build
+FRAMER_EPISODES_large ?= 100000
+FRAMER_EPISODES_small ?= 20000
+FRAMER_DEFINE_small := -DFRAMER_BUILD_SMALL
+FRAMER_COVERAGE := --coverage-line --coverage-user
+
+# Builds the bench for one package list into $(1), with extra Verilator flags $(2)
+define framer_build
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Wno-fatal --cc --exe --build --assert -j 2 $(2) -Mdir $(@D) \
+		-f rtl/pkg_$(1).f $(FRAMER_SOURCES) --top-module tmb_framer_bench \
+		-CFLAGS "-O2 -I$(CURDIR)/$(FRAMER_TB) $(FRAMER_DEFINE_$(1))" -LDFLAGS -lz \
+		$(FRAMER_CPP) -o Vtmb_framer_bench > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+endef
+
+# Runs both builds' binaries under $(1) with extra arguments $(2) and sums their closing counts
+define framer_run
+	@status=0; \
+	for build in large small; do \
+		episodes=$(FRAMER_EPISODES_large); [ $$build = small ] && episodes=$(FRAMER_EPISODES_small); \
+		echo "framer bench, $$build build"; \
+		$(1)-$$build/Vtmb_framer_bench --seed $(FRAMER_SEED) --episodes $$episodes $(2) \
+			> $(1)-$$build/test.log 2>&1 || status=1; \
+		grep -v '^\[' $(1)-$$build/test.log | head -200; \
+	done; \
+	cat $(1)-large/test.log $(1)-small/test.log \
+		| awk '/^PASS /{p++} /^FAIL /{f++} END{printf "%d passed, %d failed\n", p, f; exit (f > 0 || p == 0)}' \
+		|| status=1; \
+	exit $$status
+endef
+
+$(FRAMER_OUT)/sim-%/Vtmb_framer_bench: $(FRAMER_DEPS)
+	$(call framer_build,$*,)
+
+$(FRAMER_OUT)/cov-%/Vtmb_framer_bench: $(FRAMER_DEPS)
+	$(call framer_build,$*,$(FRAMER_COVERAGE))
+
+.PHONY: test-framer cov-framer
+
+test-framer: $(FRAMER_OUT)/sim-large/Vtmb_framer_bench $(FRAMER_OUT)/sim-small/Vtmb_framer_bench
+	$(call framer_run,$(FRAMER_OUT)/sim,)
+
+cov-framer: $(FRAMER_OUT)/cov-large/Vtmb_framer_bench $(FRAMER_OUT)/cov-small/Vtmb_framer_bench
+	rm -f $(FRAMER_OUT)/cov-*/*.dat
+	$(call framer_run,$(FRAMER_OUT)/cov,--coverage-dir $(FRAMER_OUT)/cov-$$build)
+	rm -rf $(FRAMER_OUT)/cov-annotated
+	verilator_coverage --write $(FRAMER_OUT)/framer.dat $(FRAMER_OUT)/cov-*/*.dat
+	verilator_coverage --annotate $(FRAMER_OUT)/cov-annotated --annotate-min 1 \
+		$(FRAMER_OUT)/framer.dat | tail -3
+
+TEST_TARGETS += test-framer

@@ -1,0 +1,1 @@
+rtl/sva/tmb_framer_checker.sv
