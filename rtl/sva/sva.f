@@ -5,3 +5,4 @@ rtl/sva/tmb_fifo_checker.sv
 -f rtl/sva/root_sva.f
 -f rtl/sva/fabric_root_sva.f
 -f rtl/sva/array_sva.f
+-f rtl/sva/node_sva.f

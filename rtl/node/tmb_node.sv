@@ -1,0 +1,201 @@
+// One lane partition: ring router, node controller, fail capture and four array slices.
+module tmb_node
+  import tmb_pkg::*;
+  import tmb_build_pkg::*;
+#(
+    parameter int NODE_ID = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    // RING
+    tmb_ring_if.rx cmd_in,
+    tmb_ring_if.tx cmd_out,
+    tmb_ring_if.rx rsp_in,
+    tmb_ring_if.tx rsp_out,
+
+    // ROOT SIDEBAND
+    input  logic [WEIGHT_BITS-1:0] sideband_budget,
+    input  logic [      SLOTS-1:0] sideband_grant,
+    input  logic                   sideband_capture_strobe,
+    output logic [      SLOTS-1:0] sideband_request,
+    output logic                   sideband_scan_idle,
+
+    // REPAIR CHAIN
+    input  logic chain_shift,
+    input  logic chain_update,
+    input  logic chain_capture,
+    input  logic chain_in,
+    output logic chain_out,
+
+    // ARRAYS
+    input  logic [SLOTS-1:0]                    func_read,
+    input  logic [SLOTS-1:0][     ROW_BITS-1:0] func_read_addr,
+    output logic [SLOTS-1:0][MAX_DATA_BITS-1:0] func_read_data,
+    input  logic [SLOTS-1:0]                    func_write,
+    input  logic [SLOTS-1:0][     ROW_BITS-1:0] func_write_addr,
+    input  logic [SLOTS-1:0][MAX_DATA_BITS-1:0] func_write_data,
+    output logic [SLOTS-1:0]                    test_active,
+
+    // ARRAY STATUS
+    output logic [SLOTS-1:0] array_running,
+    output logic [SLOTS-1:0] array_done,
+    output logic [SLOTS-1:0] array_failed,
+
+    // SCAN
+    output logic                       scan_clk,
+    output logic                       scan_enable,
+    output logic [CHAINS_PER_NODE-1:0] scan_in,
+    input  logic [CHAINS_PER_NODE-1:0] scan_out
+);
+
+  tmb_stream_if local_cmd ();
+  tmb_stream_if local_scan ();
+  tmb_stream_if local_rsp ();
+  tmb_seq_ctrl_if seq_ctrl[SLOTS] ();
+  tmb_wrap_ctrl_if wrap_ctrl[SLOTS] ();
+  tmb_test_if test[SLOTS] ();
+  tmb_cmp_if cmp[SLOTS] ();
+  tmb_fail_fb_if fail_fb[SLOTS] ();
+  tmb_fail_ctrl_if fail_ctrl ();
+
+  logic scan_hold;
+
+  // ROOT SIDEBAND REGISTERS
+  logic [WEIGHT_BITS-1:0] budget;
+  logic [SLOTS-1:0] power_grant;
+  logic [SLOTS-1:0] power_request;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      budget <= WEIGHT_BITS'(BUDGET_RESET);
+      power_grant <= '0;
+      sideband_request <= '0;
+      sideband_scan_idle <= 1'b0;
+    end else begin
+      budget <= sideband_budget;
+      power_grant <= sideband_grant;
+      sideband_request <= power_request;
+      sideband_scan_idle <= 1'b1;
+    end
+  end
+
+  // RING ROUTER
+  tmb_ring_router #(
+      .NODE_ID(NODE_ID)
+  ) router (
+      .clk       (clk),
+      .rst       (rst),
+      .cmd_in    (cmd_in),
+      .cmd_out   (cmd_out),
+      .rsp_in    (rsp_in),
+      .rsp_out   (rsp_out),
+      .local_cmd (local_cmd),
+      .local_scan(local_scan),
+      .local_rsp (local_rsp),
+      .scan_hold (scan_hold)
+  );
+
+  // NODE CONTROLLER
+  tmb_node_ctrl #(
+      .NODE_ID(NODE_ID)
+  ) ctrl (
+      .clk          (clk),
+      .rst          (rst),
+      .cmd_in       (local_cmd),
+      .rsp_out      (local_rsp),
+      .scan_hold    (scan_hold),
+      .budget       (budget),
+      .power_grant  (power_grant),
+      .power_request(power_request),
+      .seq_ctrl     (seq_ctrl),
+      .wrap_ctrl    (wrap_ctrl),
+      .fail_ctrl    (fail_ctrl)
+  );
+
+  // FAIL CAPTURE
+  tmb_fail_capture #(
+      .NODE_ID(NODE_ID)
+  ) fail_capture (
+      .clk     (clk),
+      .rst     (rst),
+      .cmp     (cmp),
+      .feedback(fail_fb),
+      .ctrl    (fail_ctrl)
+  );
+
+  // ARRAY SLICES
+  logic [SLOTS:0] chain_link;
+
+  assign chain_link[0] = chain_in;
+  assign chain_out = chain_link[SLOTS];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slice
+    tmb_march_seq #(
+        .TWO_PORT (SLOT_TWO_PORT[s]),
+        .DEPTH    (SLOT_DEPTH[s]),
+        .ADDR_BITS(SLOT_ADDR_BITS[s]),
+        .WIDTH    (SLOT_WIDTH[s]),
+        .LATENCY  (SLOT_LATENCY[s])
+    ) sequencer (
+        .clk    (clk),
+        .rst    (rst),
+        .ctrl   (seq_ctrl[s]),
+        .test   (test[s]),
+        .fail_fb(fail_fb[s])
+    );
+
+    tmb_mem_wrap #(
+        .TWO_PORT (SLOT_TWO_PORT[s]),
+        .DEPTH    (SLOT_DEPTH[s]),
+        .ADDR_BITS(SLOT_ADDR_BITS[s]),
+        .WIDTH    (SLOT_WIDTH[s]),
+        .LATENCY  (SLOT_LATENCY[s])
+    ) wrapper (
+        .clk            (clk),
+        .rst            (rst),
+        .test           (test[s]),
+        .cmp            (cmp[s]),
+        .ctrl           (wrap_ctrl[s]),
+        .chain_shift    (chain_shift),
+        .chain_update   (chain_update),
+        .chain_capture  (chain_capture),
+        .chain_in       (chain_link[s]),
+        .chain_out      (chain_link[s+1]),
+        .func_read      (func_read[s]),
+        .func_read_addr (func_read_addr[s]),
+        .func_read_data (func_read_data[s]),
+        .func_write     (func_write[s]),
+        .func_write_addr(func_write_addr[s]),
+        .func_write_data(func_write_data[s]),
+        .test_active    (test_active[s])
+    );
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        array_running[s] <= 1'b0;
+        array_done[s] <= 1'b0;
+        array_failed[s] <= 1'b0;
+      end else begin
+        array_running[s] <= seq_ctrl[s].state == ARRAY_RUNNING ||
+            seq_ctrl[s].state == ARRAY_STOPPING;
+        array_done[s] <= seq_ctrl[s].state == ARRAY_DONE;
+        array_failed[s] <= fail_ctrl.fail_reads[s] != '0;
+      end
+    end
+  end
+
+  // SCAN UNIT PLACEHOLDER
+  // Scan delivery is not built yet: its flits are taken and dropped, and the scan pins are idle.
+  assign local_scan.ready = 1'b1;
+  assign scan_clk = 1'b0;
+  assign scan_enable = 1'b0;
+  assign scan_in = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Inputs of the scan unit, read once it exists
+  logic scan_unused;
+  assign scan_unused = ^{local_scan.valid, local_scan.flit, scan_out, sideband_capture_strobe};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

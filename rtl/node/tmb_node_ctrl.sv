@@ -1,0 +1,582 @@
+// Node controller: runs the node's commands in arrival order and answers each with one response.
+module tmb_node_ctrl
+  import tmb_pkg::*;
+  import tmb_build_pkg::*;
+#(
+    parameter int NODE_ID = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    // COMMANDS AND RESPONSES
+           tmb_stream_if.sink   cmd_in,
+           tmb_stream_if.source rsp_out,
+    output logic                scan_hold,
+
+    // POWER SIDEBAND
+    input  logic [WEIGHT_BITS-1:0] budget,
+    input  logic [      SLOTS-1:0] power_grant,
+    output logic [      SLOTS-1:0] power_request,
+
+    // ARRAY SLICES
+    tmb_seq_ctrl_if.ctrl  seq_ctrl [SLOTS],
+    tmb_wrap_ctrl_if.ctrl wrap_ctrl[SLOTS],
+    tmb_fail_ctrl_if.ctrl fail_ctrl
+);
+
+  typedef enum logic [1:0] {
+    CTRL_RECEIVE = 2'd0,
+    CTRL_DECODE  = 2'd1,
+    CTRL_EXECUTE = 2'd2,
+    CTRL_RESPOND = 2'd3
+  } ctrl_state_e;
+
+  localparam int PAYLOAD_COUNT_BITS = 6;
+  localparam int STATUS_WORDS_PER_SLOT = 5;
+
+  ctrl_state_e ctrl_state;
+  logic response_done;
+
+  // REQUEST CAPTURE
+  logic accept;
+  logic [1:0] header_count;  // route and command words held
+  logic [PAYLOAD_COUNT_BITS-1:0] received;
+  logic [SLOTS-1:0] request_slots;
+  logic [OPCODE_BITS-1:0] request_opcode;
+  len_t request_length;
+  seq_t request_seq;
+  port_e request_port;
+  epoch_t request_epoch;
+  word_t [MAX_CMD_PAYLOAD-1:0] payload;
+  logic request_complete;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Header fields already checked at the ingress are not kept
+  route_t flit_route;
+  command_t flit_command;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign flit_route = route_t'(cmd_in.flit.data);
+  assign flit_command = command_t'(cmd_in.flit.data);
+
+  assign cmd_in.ready = !rst && ctrl_state == CTRL_RECEIVE;
+  assign accept = cmd_in.valid && cmd_in.ready;
+
+  // A packet without its command word has no sequence number to answer, so it is dropped
+  assign request_complete = accept && cmd_in.flit.last && !cmd_in.flit.first && header_count != 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      header_count <= '0;
+      received <= '0;
+      request_slots <= '0;
+      request_opcode <= '0;
+      request_length <= '0;
+      request_seq <= '0;
+      request_port <= PORT_PARALLEL;
+      request_epoch <= '0;
+    end else if (accept) begin
+      if (cmd_in.flit.first) begin
+        header_count <= cmd_in.flit.last ? 2'd0 : 2'd1;
+        received <= '0;
+        request_slots <= flit_route.slot_mask;
+        request_port <= cmd_in.flit.port;
+        request_epoch <= cmd_in.flit.epoch;
+      end else if (header_count == 2'd1) begin
+        header_count <= cmd_in.flit.last ? 2'd0 : 2'd2;
+        request_opcode <= flit_command.opcode;
+        request_length <= flit_command.length;
+        request_seq <= flit_command.seq;
+      end else if (header_count == 2'd2) begin
+        if (cmd_in.flit.last) header_count <= 2'd0;
+        if (received <= PAYLOAD_COUNT_BITS'(MAX_CMD_PAYLOAD)) received <= received + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      payload <= '0;
+    end else if (accept && !cmd_in.flit.first && header_count == 2'd2 &&
+                 received < PAYLOAD_COUNT_BITS'(MAX_CMD_PAYLOAD)) begin
+      payload[received[4:0]] <= cmd_in.flit.data;
+    end
+  end
+
+  // SCAN HOLD
+  // The hold also covers the cycle the command word arrives, so a scan packet right behind
+  // a payload-free scan command can never be delivered first.
+  logic hold_active;
+  logic hold_arriving;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the scan class matters before the command is decoded
+  opcode_info_t arriving_info;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign arriving_info = opcode_info(flit_command.opcode);
+  assign hold_arriving = ctrl_state == CTRL_RECEIVE && cmd_in.valid && !cmd_in.flit.first &&
+      header_count == 2'd1 && arriving_info.scan_class;
+  assign scan_hold = hold_active || hold_arriving;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_active <= 1'b0;
+    end else if (accept && hold_arriving) begin
+      hold_active <= 1'b1;
+    end else if (response_done) begin
+      hold_active <= 1'b0;
+    end
+  end
+
+  // SEQUENCE
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ctrl_state <= CTRL_RECEIVE;
+    end else begin
+      unique case (ctrl_state)
+        CTRL_RECEIVE: if (request_complete) ctrl_state <= CTRL_DECODE;
+        CTRL_DECODE:  ctrl_state <= CTRL_EXECUTE;
+        CTRL_EXECUTE: ctrl_state <= CTRL_RESPOND;
+        CTRL_RESPOND: if (response_done) ctrl_state <= CTRL_RECEIVE;
+        default:      ctrl_state <= CTRL_RECEIVE;
+      endcase
+    end
+  end
+
+  // NODE STATE
+  march_element_t [MAX_ELEMENTS-1:0] elements;
+  logic [4:0] element_count;
+  logic [STRIDE_BITS-1:0] stride_log2;
+  logic configured;
+  logic alg_rdw;
+
+  start_flags_t [SLOTS-1:0] run_flags;
+  word_t [SLOTS-1:0] run_background;
+
+  logic [BREAKPOINTS-1:0] bp_armed;
+  logic [BREAKPOINTS-1:0][SLOT_BITS-1:0] bp_slot;
+  logic [BREAKPOINTS-1:0][ROW_BITS-1:0] bp_row;
+  logic [BREAKPOINTS-1:0][ROW_BITS-1:0] bp_row_mask;
+  logic [BREAKPOINTS-1:0] bp_data_enable;
+  logic [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_value;
+  logic [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_mask;
+
+  array_state_e [SLOTS-1:0] array_state;
+  repair_t [SLOTS-1:0] repair_active;
+  logic [SLOTS-1:0] seq_power_request;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_state
+    assign array_state[s] = seq_ctrl[s].state;
+    assign repair_active[s] = wrap_ctrl[s].repair_active;
+    assign seq_power_request[s] = seq_ctrl[s].power_request;
+  end
+
+  assign power_request = seq_power_request;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The failed flag of READ_STATUS comes from the failing-read counter, which also sees fails
+  // of runs without stop on fail
+  logic [SLOTS-1:0] seq_fail_seen;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_fail_seen
+    assign seq_fail_seen[s] = seq_ctrl[s].fail_seen;
+  end
+
+  // DECODE
+  status_e decode_status;
+  logic [SLOTS-1:0] decode_acted;
+  logic [SLOTS-1:0] decode_refused;
+  logic [2:0] decode_acted_count;
+  logic decode_flag_response;
+  len_t decode_response_length;
+  logic [SLOT_BITS-1:0] decode_target_slot;
+  logic [4:0] decode_config_count;
+  logic [STRIDE_BITS-1:0] decode_config_stride;
+  logic decode_config_rdw;
+  logic decode_bp_index;
+  logic decode_bp_data_enable;
+  logic decode_bp_arm;
+  logic [SLOT_BITS-1:0] decode_bp_slot;
+  logic [ROW_BITS-1:0] decode_bp_row;
+  logic [ROW_BITS-1:0] decode_bp_mask;
+  logic [3:0] decode_fail_returned;
+  logic [3:0] decode_fail_left;
+
+  tmb_node_decode #(
+      .NODE_ID(NODE_ID)
+  ) decode (
+      .opcode         (request_opcode),
+      .length         (request_length),
+      .received       (received),
+      .slot_mask      (request_slots),
+      .payload        (payload[MAX_ELEMENTS:0]),
+      .array_state    (array_state),
+      .configured     (configured),
+      .budget         (budget),
+      .occupancy      (fail_ctrl.occupancy),
+      .alg_rdw        (alg_rdw),
+      .status         (decode_status),
+      .acted          (decode_acted),
+      .refused        (decode_refused),
+      .acted_count    (decode_acted_count),
+      .flag_response  (decode_flag_response),
+      .response_length(decode_response_length),
+      .target_slot    (decode_target_slot),
+      .config_count   (decode_config_count),
+      .config_stride  (decode_config_stride),
+      .config_rdw     (decode_config_rdw),
+      .bp_index       (decode_bp_index),
+      .bp_data_enable (decode_bp_data_enable),
+      .bp_arm         (decode_bp_arm),
+      .bp_target_slot (decode_bp_slot),
+      .bp_target_row  (decode_bp_row),
+      .bp_target_mask (decode_bp_mask),
+      .fail_returned  (decode_fail_returned),
+      .fail_left      (decode_fail_left)
+  );
+
+  // VERDICT REGISTERS
+  status_e verdict_status;
+  logic [SLOTS-1:0] verdict_acted;
+  logic [SLOTS-1:0] verdict_refused;
+  logic [2:0] verdict_acted_count;
+  logic verdict_flag_response;
+  len_t verdict_length;
+  logic [SLOT_BITS-1:0] verdict_slot;
+  logic [4:0] verdict_config_count;
+  logic [STRIDE_BITS-1:0] verdict_config_stride;
+  logic verdict_config_rdw;
+  logic verdict_bp_index;
+  logic verdict_bp_data_enable;
+  logic verdict_bp_arm;
+  logic [SLOT_BITS-1:0] verdict_bp_slot;
+  logic [ROW_BITS-1:0] verdict_bp_row;
+  logic [ROW_BITS-1:0] verdict_bp_mask;
+  logic [3:0] verdict_fail_returned;
+  logic [3:0] verdict_fail_left;
+  logic [15:0] verdict_dropped;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      verdict_status <= ST_OK;
+      verdict_acted <= '0;
+      verdict_refused <= '0;
+      verdict_acted_count <= '0;
+      verdict_flag_response <= 1'b0;
+      verdict_length <= '0;
+      verdict_slot <= '0;
+      verdict_config_count <= '0;
+      verdict_config_stride <= '0;
+      verdict_config_rdw <= 1'b0;
+      verdict_bp_index <= 1'b0;
+      verdict_bp_data_enable <= 1'b0;
+      verdict_bp_arm <= 1'b0;
+      verdict_bp_slot <= '0;
+      verdict_bp_row <= '0;
+      verdict_bp_mask <= '0;
+      verdict_fail_returned <= '0;
+      verdict_fail_left <= '0;
+      verdict_dropped <= '0;
+    end else if (ctrl_state == CTRL_DECODE) begin
+      verdict_status <= decode_status;
+      verdict_acted <= decode_acted;
+      verdict_refused <= decode_refused;
+      verdict_acted_count <= decode_acted_count;
+      verdict_flag_response <= decode_flag_response;
+      verdict_length <= decode_response_length;
+      verdict_slot <= decode_target_slot;
+      verdict_config_count <= decode_config_count;
+      verdict_config_stride <= decode_config_stride;
+      verdict_config_rdw <= decode_config_rdw;
+      verdict_bp_index <= decode_bp_index;
+      verdict_bp_data_enable <= decode_bp_data_enable;
+      verdict_bp_arm <= decode_bp_arm;
+      verdict_bp_slot <= decode_bp_slot;
+      verdict_bp_row <= decode_bp_row;
+      verdict_bp_mask <= decode_bp_mask;
+      verdict_fail_returned <= decode_fail_returned;
+      verdict_fail_left <= decode_fail_left;
+      verdict_dropped <= fail_ctrl.dropped[decode_target_slot];
+    end
+  end
+
+  // RUN CONTROL PULSES
+  // Pulses and run settings are taken from the decode itself, so the sequencers see them
+  // together in the execute cycle.
+  start_flags_t start_request;
+  logic [3:0] fail_ack;
+  logic decode_ok;
+  logic execute_ok;
+  logic [SLOTS-1:0] start_pulse;
+  logic [SLOTS-1:0] stop_pulse;
+  logic [SLOTS-1:0] resume_pulse;
+  logic [SLOTS-1:0] clear_pulse;
+  logic [SLOTS-1:0] fail_clear_pulse;
+  logic [SLOTS-1:0] repair_write_pulse;
+  logic pop_pulse;
+  logic [SLOTS-1:0] diagnosis;
+  logic [SLOTS-1:0] stop_on_fail;
+
+  assign start_request = start_flags_t'(payload[0]);
+  assign fail_ack = payload[0][3:0];
+  assign decode_ok = ctrl_state == CTRL_DECODE && decode_status == ST_OK;
+  assign execute_ok = ctrl_state == CTRL_EXECUTE && verdict_status == ST_OK;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_pulse <= '0;
+      stop_pulse <= '0;
+      resume_pulse <= '0;
+      clear_pulse <= '0;
+      fail_clear_pulse <= '0;
+      repair_write_pulse <= '0;
+      pop_pulse <= 1'b0;
+    end else begin
+      start_pulse <= '0;
+      stop_pulse <= '0;
+      resume_pulse <= '0;
+      clear_pulse <= '0;
+      fail_clear_pulse <= '0;
+      repair_write_pulse <= '0;
+      pop_pulse <= 1'b0;
+      if (decode_ok) begin
+        case (request_opcode)
+          OP_START: begin
+            start_pulse <= decode_acted;
+            fail_clear_pulse <= decode_acted;
+          end
+          OP_STOP: stop_pulse <= decode_acted;
+          OP_RESUME: resume_pulse <= decode_acted;
+          OP_CLEAR_STATUS: begin
+            clear_pulse <= decode_acted;
+            fail_clear_pulse <= decode_acted;
+          end
+          OP_WRITE_REPAIR: repair_write_pulse[decode_target_slot] <= 1'b1;
+          OP_READ_FAIL: pop_pulse <= fail_ack != 4'd0;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // RUN SETTINGS
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      run_flags <= '0;
+      run_background <= '0;
+      diagnosis <= '0;
+      stop_on_fail <= '0;
+    end else if (decode_ok && request_opcode == OP_START) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (decode_acted[s]) begin
+          run_flags[s] <= start_request;
+          run_background[s] <= payload[1];
+          diagnosis[s] <= start_request.diagnosis;
+          stop_on_fail[s] <= start_request.stop_on_fail;
+        end
+      end
+    end
+  end
+
+  // MICROCODE STORE
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      elements <= '0;
+      element_count <= '0;
+      stride_log2 <= '0;
+      configured <= 1'b0;
+      alg_rdw <= 1'b0;
+    end else if (execute_ok && request_opcode == OP_CONFIG_ALG) begin
+      for (int e = 0; e < MAX_ELEMENTS; e++) begin
+        elements[e] <= (5'(e) < verdict_config_count) ? march_element_t'(payload[e+1]) : '0;
+      end
+      element_count <= verdict_config_count;
+      stride_log2 <= verdict_config_stride;
+      configured <= 1'b1;
+      alg_rdw <= verdict_config_rdw;
+    end
+  end
+
+  // BREAKPOINTS
+  logic [MAX_DATA_BITS-1:0] bp_value_words;
+  logic [MAX_DATA_BITS-1:0] bp_mask_words;
+
+  assign bp_value_words = MAX_DATA_BITS'({
+    payload[7], payload[6], payload[5], payload[4], payload[3]
+  });
+  assign bp_mask_words = MAX_DATA_BITS'({
+    payload[12], payload[11], payload[10], payload[9], payload[8]
+  });
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bp_armed <= '0;
+      bp_slot <= '0;
+      bp_row <= '0;
+      bp_row_mask <= '0;
+      bp_data_enable <= '0;
+      bp_data_value <= '0;
+      bp_data_mask <= '0;
+    end else if (execute_ok && request_opcode == OP_SET_BP && verdict_bp_arm) begin
+      bp_armed[verdict_bp_index] <= 1'b1;
+      bp_slot[verdict_bp_index] <= verdict_bp_slot;
+      bp_row[verdict_bp_index] <= verdict_bp_row;
+      bp_row_mask[verdict_bp_index] <= verdict_bp_mask;
+      bp_data_enable[verdict_bp_index] <= verdict_bp_data_enable;
+      bp_data_value[verdict_bp_index] <= verdict_bp_data_enable ? bp_value_words : '0;
+      bp_data_mask[verdict_bp_index] <= verdict_bp_data_enable ? bp_mask_words : '0;
+    end else if (execute_ok && request_opcode == OP_CLEAR_BP) begin
+      for (int i = 0; i < BREAKPOINTS; i++) begin
+        if (payload[0][i]) bp_armed[i] <= 1'b0;
+      end
+    end
+  end
+
+  // SEQUENCER AND WRAPPER PORTS
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    assign seq_ctrl[s].start = start_pulse[s];
+    assign seq_ctrl[s].flags = run_flags[s];
+    assign seq_ctrl[s].background_word = run_background[s];
+    assign seq_ctrl[s].stop = stop_pulse[s];
+    assign seq_ctrl[s].resume = resume_pulse[s];
+    assign seq_ctrl[s].clear = clear_pulse[s];
+    assign seq_ctrl[s].grant = power_grant[s];
+    assign seq_ctrl[s].elements = elements;
+    assign seq_ctrl[s].element_count = element_count;
+    assign seq_ctrl[s].stride_log2 = stride_log2;
+
+    for (genvar i = 0; i < BREAKPOINTS; i++) begin : g_bp
+      assign seq_ctrl[s].bp_valid[i] = bp_armed[i] && bp_slot[i] == SLOT_BITS'(s);
+    end
+
+    assign seq_ctrl[s].bp_row = bp_row;
+    assign seq_ctrl[s].bp_row_mask = bp_row_mask;
+    assign seq_ctrl[s].bp_data = bp_data_enable;
+
+    assign wrap_ctrl[s].repair_write = repair_write_pulse[s];
+    assign wrap_ctrl[s].repair_value = '{
+            col1: '{valid: payload[1][17], col: payload[1][16:9]},
+            col0: '{valid: payload[1][8], col: payload[1][7:0]},
+            row1: '{valid: payload[0][28], row: payload[0][27:16]},
+            row0: '{valid: payload[0][12], row: payload[0][11:0]}
+        };
+  end
+
+  // FAIL CAPTURE PORT
+  logic [2:0] read_record;
+  logic [2:0] read_word;
+
+  assign fail_ctrl.diagnosis = diagnosis;
+  assign fail_ctrl.stop_on_fail = stop_on_fail;
+  assign fail_ctrl.clear = fail_clear_pulse;
+  assign fail_ctrl.bp_slot = bp_slot;
+  assign fail_ctrl.bp_data_value = bp_data_value;
+  assign fail_ctrl.bp_data_mask = bp_data_mask;
+  assign fail_ctrl.read_slot = verdict_slot;
+  assign fail_ctrl.read_record = read_record;
+  assign fail_ctrl.read_word = read_word;
+  assign fail_ctrl.pop = pop_pulse;
+  assign fail_ctrl.pop_count = fail_ack;
+
+  // STATUS WORDS
+  word_t [SLOTS-1:0][STATUS_WORDS_PER_SLOT-1:0] slot_status;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_status
+    assign slot_status[s][0] = {
+      9'd0,
+      seq_ctrl[s].stop_op,
+      seq_ctrl[s].stop_element,
+      fail_ctrl.occupancy[s],
+      1'b0,
+      seq_ctrl[s].stop_cause,
+      1'b0,
+      run_flags[s].stop_on_fail,
+      run_flags[s].raw_view,
+      run_flags[s].diagnosis,
+      fail_ctrl.fail_reads[s] != '0,
+      seq_ctrl[s].state
+    };
+    assign slot_status[s][1] = {fail_ctrl.dropped[s], 4'd0, seq_ctrl[s].stop_row};
+    assign slot_status[s][2] = {fail_ctrl.fail_rows[s], fail_ctrl.fail_reads[s]};
+    assign slot_status[s][3] = {16'd0, fail_ctrl.fail_cols[s]};
+    assign slot_status[s][4] = seq_ctrl[s].run_cycles;
+  end
+
+  // RESPONSE PAYLOAD
+  logic [5:0] payload_index;
+  word_t payload_word;
+  word_t status_word;
+  repair_t repair_read;
+
+  always_comb begin
+    status_word = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin
+        if (payload_index == 6'(1 + s * STATUS_WORDS_PER_SLOT + j)) status_word = slot_status[s][j];
+      end
+    end
+  end
+
+  assign repair_read = repair_active[verdict_slot];
+
+  always_comb begin
+    payload_word = '0;
+    if (verdict_flag_response) begin
+      payload_word = (payload_index == 6'd0) ? {24'd0, verdict_refused, verdict_acted} :
+          32'(verdict_acted_count);
+    end else if (request_opcode == OP_WRITE_REPAIR ||
+                 (request_opcode == OP_READ_REPAIR && verdict_status == ST_OK)) begin
+      payload_word = (payload_index == 6'd0) ? {3'd0, repair_read.row1, 3'd0, repair_read.row0} :
+          {14'd0, repair_read.col1, repair_read.col0};
+    end else if (verdict_status == ST_OK) begin
+      case (request_opcode)
+        OP_ECHO: payload_word = payload[payload_index[4:0]];
+        OP_READ_STATUS: payload_word = status_word;
+        OP_READ_FAIL: begin
+          payload_word = {8'd0, verdict_dropped, verdict_fail_left, verdict_fail_returned};
+        end
+        default: payload_word = '0;
+      endcase
+    end
+  end
+
+  // RESPONSE
+  route_t   response_route;
+  command_t response_command;
+
+  assign response_route = '{
+          broadcast: 1'b0,
+          dest: NODE_ID_BITS'(NODE_ID),
+          node_mask: '0,
+          slot_mask: request_slots,
+          reserved: '0
+      };
+  assign response_command = '{
+          opcode: request_opcode | RESPONSE_BIT,
+          length: verdict_length,
+          seq: request_seq,
+          reserved: '0,
+          status: verdict_status
+      };
+
+  tmb_node_response response (
+      .clk          (clk),
+      .rst          (rst),
+      .start        (ctrl_state == CTRL_EXECUTE),
+      .route        (response_route),
+      .command      (response_command),
+      .port         (request_port),
+      .epoch        (request_epoch),
+      .records      (request_opcode == OP_READ_FAIL && verdict_status == ST_OK),
+      .done         (response_done),
+      .payload_index(payload_index),
+      .payload_word (payload_word),
+      .read_record  (read_record),
+      .read_word    (read_word),
+      .read_data    (fail_ctrl.read_data),
+      .rsp_out      (rsp_out)
+  );
+
+endmodule

@@ -1,0 +1,347 @@
+// Command checks of the node controller: status, acting slots and response shape.
+module tmb_node_decode
+  import tmb_pkg::*;
+  import tmb_build_pkg::*;
+#(
+    parameter int NODE_ID = 0
+) (
+    // REQUEST
+    input logic  [OPCODE_BITS-1:0] opcode,
+    input len_t                    length,
+    input logic  [            5:0] received,   // payload words held
+    input logic  [      SLOTS-1:0] slot_mask,
+    input word_t [ MAX_ELEMENTS:0] payload,    // the words any check looks at
+
+    // NODE STATE
+    input array_state_e [      SLOTS-1:0]      array_state,
+    input logic                                configured,
+    input logic         [WEIGHT_BITS-1:0]      budget,
+    input logic         [      SLOTS-1:0][3:0] occupancy,
+    input logic                                alg_rdw,
+
+    // VERDICT
+    output status_e             status,
+    output logic    [SLOTS-1:0] acted,
+    output logic    [SLOTS-1:0] refused,
+    output logic    [      2:0] acted_count,
+    output logic                flag_response,   // two-word flag and count payload
+    output len_t                response_length,
+
+    // DERIVED FIELDS
+    output logic [  SLOT_BITS-1:0] target_slot,
+    output logic [            4:0] config_count,
+    output logic [STRIDE_BITS-1:0] config_stride,
+    output logic                   config_rdw,
+    output logic                   bp_index,
+    output logic                   bp_data_enable,
+    output logic                   bp_arm,
+    output logic [  SLOT_BITS-1:0] bp_target_slot,
+    output logic [   ROW_BITS-1:0] bp_target_row,
+    output logic [   ROW_BITS-1:0] bp_target_mask,
+    output logic [            3:0] fail_returned,
+    output logic [            3:0] fail_left
+);
+
+  localparam int LANE_BITS = $clog2(RF_LANES);
+  localparam int PER_LANE_BITS = $clog2(RF_ELEMENTS_PER_LANE);
+
+  // BUILD CONSTANTS
+  function automatic logic [SLOTS-1:0] two_port_slots();
+    logic [SLOTS-1:0] slots;
+    for (int s = 0; s < SLOTS; s++) begin
+      slots[s] = SLOT_TWO_PORT[s];
+    end
+    return slots;
+  endfunction
+
+  function automatic int min_addr_bits();
+    int bits;
+    bits = SLOT_ADDR_BITS[0];
+    for (int s = 1; s < SLOTS; s++) begin
+      if (SLOT_ADDR_BITS[s] < bits) bits = SLOT_ADDR_BITS[s];
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [SLOT_BITS-1:0] bank_slot(int bank);
+    logic [SLOT_BITS-1:0] slot;
+    slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (SLOT_RF[s] && SLOT_RF_BANK[s] == bank) slot = SLOT_BITS'(s);
+    end
+    return slot;
+  endfunction
+
+  localparam logic [SLOTS-1:0] TWO_PORT_SLOTS = two_port_slots();
+  localparam int MIN_ADDR_BITS = min_addr_bits();
+
+  // SLOT CLASSES
+  logic [SLOTS-1:0] idle_or_done;
+  logic [SLOTS-1:0] stoppable;
+  logic [SLOTS-1:0] stopped;
+  logic [SLOTS-1:0] clearable;
+  logic [SLOTS-1:0] started;
+  logic [SLOTS-1:0] over_budget;
+  logic [SLOTS-1:0][ROW_BITS:0] slot_depth;
+  logic [SLOTS-1:0][COL_BITS:0] slot_width;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    localparam int WEIGHT = (SLOT_WIDTH[s] + 2) * (SLOT_TWO_PORT[s] ? 2 : 1);
+
+    assign idle_or_done[s] = array_state[s] == ARRAY_IDLE || array_state[s] == ARRAY_DONE;
+    assign stoppable[s] = array_state[s] == ARRAY_WAITING || array_state[s] == ARRAY_RUNNING;
+    assign stopped[s] = array_state[s] == ARRAY_STOPPED;
+    assign clearable[s] = idle_or_done[s] || stopped[s];
+    assign started[s] = !idle_or_done[s];
+    assign over_budget[s] = 32'(budget) < WEIGHT;
+    assign slot_depth[s] = (ROW_BITS + 1)'(SLOT_DEPTH[s]);
+    assign slot_width[s] = (COL_BITS + 1)'(SLOT_WIDTH[s]);
+  end
+
+  // UNICAST SLOT
+  always_comb begin
+    target_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_mask[s]) target_slot = SLOT_BITS'(s);
+    end
+  end
+
+  // CONFIG_ALG FIELDS
+  alg_header_t header;
+  logic [4:0] element_count;
+  logic [MAX_ELEMENTS-1:0] element_used;
+  logic [MAX_ELEMENTS-1:0] element_reserved;
+  logic [MAX_ELEMENTS-1:0] element_rdw;
+  logic config_bad;
+
+  assign header = alg_header_t'(payload[0]);
+  assign element_count = header.element_count;
+  assign config_count = header.element_count;
+  assign config_stride = header.stride_log2;
+
+  for (genvar e = 0; e < MAX_ELEMENTS; e++) begin : g_element
+    // verilator lint_off UNUSEDSIGNAL
+    // The address order takes any value, so only the other fields are checked
+    march_element_t element;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [MAX_OPS-1:0] rdw_ops;
+    logic [MAX_OPS-1:0] unknown_ops;
+
+    assign element = march_element_t'(payload[e+1]);
+    assign element_used[e] = 5'(e) < element_count;
+    assign element_reserved[e] = element.pause ? (payload[e+1][30:24] != '0) :
+        (element.reserved != '0 || unknown_ops != '0);
+
+    // Operation kind 3 is not defined
+    assign rdw_ops[0] = element.ops[0].kind == OP_KIND_RDW;
+    assign unknown_ops[0] = element.ops[0].kind == 2'd3;
+
+    for (genvar j = 1; j < MAX_OPS; j++) begin : g_op
+      assign rdw_ops[j] = (OP_INDEX_BITS'(j) <= element.last_op) &&
+          (element.ops[j].kind == OP_KIND_RDW);
+      assign unknown_ops[j] = (OP_INDEX_BITS'(j) <= element.last_op) && (element.ops[j].kind == 2'd3);
+    end
+
+    assign element_rdw[e] = !element.pause && (rdw_ops != '0);
+  end
+
+  assign config_rdw = (element_used & element_rdw) != '0;
+  assign config_bad = element_count == 5'd0 || element_count > 5'(MAX_ELEMENTS) ||
+      length != len_t'(element_count) + 1'b1 || header.reserved_low != '0 ||
+      header.reserved_high != '0 || 32'(header.stride_log2) >= MIN_ADDR_BITS ||
+      (element_used & element_reserved) != '0;
+
+  // START FIELDS
+  // verilator lint_off UNUSEDSIGNAL
+  // The mode bits take any value
+  start_flags_t start_flags;
+  // verilator lint_on UNUSEDSIGNAL
+  logic start_bad;
+
+  assign start_flags = start_flags_t'(payload[0]);
+  assign start_bad = length != 9'd2 || !configured || start_flags.reserved != '0 ||
+      start_flags.background > BG_WORD || (alg_rdw && (slot_mask & ~TWO_PORT_SLOTS) != '0);
+
+  // SET_BP FIELDS
+  bp_control_t bp_control;
+  logic [4:0] vector_register;
+  logic [5:0] vector_element;
+  logic vector_bank;
+  logic [ROW_BITS:0] bp_depth;
+  logic bp_bad;
+
+  assign bp_control = bp_control_t'(payload[0]);
+  assign vector_register = payload[1][4:0];
+  assign vector_element = payload[1][21:16];
+  assign vector_bank = vector_register[0];
+  assign bp_index = bp_control.index;
+  assign bp_data_enable = bp_control.data_enable;
+
+  always_comb begin
+    if (bp_control.vector_form) begin
+      bp_target_slot = vector_bank ? bank_slot(1) : bank_slot(0);
+      bp_target_row = ROW_BITS'({
+        vector_register[4:1], vector_element[PER_LANE_BITS+LANE_BITS-1:LANE_BITS]
+      });
+      bp_target_mask = '1;
+      bp_arm = vector_element[LANE_BITS-1:0] == LANE_BITS'(NODE_ID);
+    end else begin
+      bp_target_slot = bp_control.slot;
+      bp_target_row = payload[1][ROW_BITS-1:0];
+      bp_target_mask = payload[2][ROW_BITS-1:0];
+      bp_arm = 1'b1;
+    end
+  end
+
+  assign bp_depth = slot_depth[bp_target_slot];
+  assign bp_bad = length != (bp_control.data_enable ? 9'd13 : 9'd3) ||
+      bp_control.reserved != '0 || bp_control.reserved_low != '0 ||
+      (bp_control.vector_form ? (payload[1][31:22] != '0 || payload[1][15:5] != '0 ||
+      payload[2] != '0 || 32'(vector_element) >= RF_ELEMENTS) :
+      (payload[1][WORD_BITS-1:ROW_BITS] != '0 || payload[2][WORD_BITS-1:ROW_BITS] != '0)) ||
+      (ROW_BITS + 1)'(bp_target_row) >= bp_depth;
+
+  // READ_FAIL FIELDS
+  logic [3:0] fail_occupancy;
+  logic [3:0] fail_ack;
+  logic [3:0] fail_max;
+
+  assign fail_occupancy = occupancy[target_slot];
+  assign fail_ack = payload[0][3:0];
+  assign fail_max = (payload[0][7:4] == 4'd0 || payload[0][7:4] > 4'(MAX_RECORDS_PER_READ)) ?
+      4'(MAX_RECORDS_PER_READ) : payload[0][7:4];
+  assign fail_left = fail_occupancy - fail_ack;
+  assign fail_returned = (fail_left < fail_max) ? fail_left : fail_max;
+
+  // WRITE_REPAIR FIELDS
+  logic repair_bad;
+  logic [ROW_BITS:0] repair_depth;
+  logic [COL_BITS:0] repair_width;
+
+  assign repair_depth = slot_depth[target_slot];
+  assign repair_width = slot_width[target_slot];
+  // Rows and columns are checked whether their valid bits are set or not
+  assign repair_bad = length < 9'd2 || payload[0][31:29] != '0 || payload[0][15:13] != '0 ||
+      payload[1][31:18] != '0 || (ROW_BITS + 1)'(payload[0][27:16]) >= repair_depth ||
+      (ROW_BITS + 1)'(payload[0][11:0]) >= repair_depth ||
+      (COL_BITS + 1)'(payload[1][16:9]) >= repair_width ||
+      (COL_BITS + 1)'(payload[1][7:0]) >= repair_width;
+
+  // STATUS BY OPCODE
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the multicast rule shapes a response here
+  opcode_info_t info;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign info = opcode_info(opcode);
+
+  // State is checked before parameters and parameters before the budget, and the first failure
+  // decides the status.
+  always_comb begin
+    status = ST_OK;
+    acted = '0;
+    flag_response = 1'b0;
+    response_length = '0;
+
+    if (len_t'(received) != length) begin
+      // Defensive only: the ingress delivers whole packets of the stated length
+      status = ST_HEADER_ERROR;
+      flag_response = info.multicast_ok;
+    end else begin
+      unique case (opcode)
+        OP_NOP: begin
+          flag_response = 1'b1;
+        end
+
+        OP_ECHO: begin
+          response_length = length;
+        end
+
+        OP_CONFIG_ALG: begin
+          flag_response = 1'b1;
+          if (started != '0) status = ST_STATE_ERROR;
+          else if (length < 9'd1 || config_bad) status = ST_PARAM_ERROR;
+        end
+
+        OP_START: begin
+          flag_response = 1'b1;
+          if ((slot_mask & ~idle_or_done) != '0) status = ST_STATE_ERROR;
+          else if (start_bad) status = ST_PARAM_ERROR;
+          else if ((slot_mask & over_budget) != '0) status = ST_BUDGET_ERROR;
+          else acted = slot_mask;
+        end
+
+        OP_STOP: begin
+          flag_response = 1'b1;
+          if ((slot_mask & ~stoppable) != '0) status = ST_STATE_ERROR;
+          else acted = slot_mask;
+        end
+
+        OP_RESUME: begin
+          flag_response = 1'b1;
+          if ((slot_mask & ~stopped) != '0) status = ST_STATE_ERROR;
+          else acted = slot_mask;
+        end
+
+        OP_CLEAR_STATUS: begin
+          flag_response = 1'b1;
+          if ((slot_mask & ~clearable) != '0) status = ST_STATE_ERROR;
+          else acted = slot_mask;
+        end
+
+        OP_SET_BP: begin
+          flag_response = 1'b1;
+          if (bp_bad) status = ST_PARAM_ERROR;
+        end
+
+        OP_CLEAR_BP: begin
+          flag_response = 1'b1;
+          if (length != 9'd1 || payload[0][WORD_BITS-1:BREAKPOINTS] != '0) status = ST_PARAM_ERROR;
+        end
+
+        OP_READ_STATUS: begin
+          response_length = len_t'(1 + SLOTS * 5);
+        end
+
+        OP_READ_FAIL: begin
+          if (length != 9'd1 || payload[0][WORD_BITS-1:8] != '0 || fail_ack > fail_occupancy) begin
+            status = ST_PARAM_ERROR;
+          end else response_length = len_t'(fail_returned) * len_t'(RECORD_WORDS) + 1'b1;
+        end
+
+        OP_READ_REPAIR: begin
+          response_length = 9'd2;
+        end
+
+        OP_WRITE_REPAIR: begin
+          if (!idle_or_done[target_slot]) status = ST_STATE_ERROR;
+          else if (repair_bad) status = ST_PARAM_ERROR;
+        end
+
+        // Units not present yet; each gets its own decode entry when it exists
+        OP_RUN_RA, OP_APPLY_RA, OP_SCAN_CONFIG: begin
+          flag_response = 1'b1;
+          status = ST_NOT_SUPPORTED;
+        end
+
+        OP_READ_RA, OP_SCAN_READ: begin
+          status = ST_NOT_SUPPORTED;
+        end
+
+        default: begin
+          flag_response = info.multicast_ok;
+          status = ST_NOT_SUPPORTED;
+        end
+      endcase
+    end
+
+    // The repair words in force are returned even when the write is refused
+    if (flag_response || opcode == OP_WRITE_REPAIR) begin
+      response_length = 9'd2;
+    end
+  end
+
+  assign refused = (status == ST_OK) ? '0 : slot_mask;
+  assign acted_count = 3'($countones(acted));
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sva/tmb_node_ctrl_checker.sv
+rtl/sva/tmb_fail_capture_checker.sv

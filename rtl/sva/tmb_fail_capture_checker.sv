@@ -1,0 +1,176 @@
+// Record, reservation and counter properties of one array's fail capture.
+module tmb_fail_capture_checker
+  import tmb_pkg::*;
+#(
+    parameter  int KEY_BITS   = 20,
+    localparam int COUNT_BITS = $clog2(FAIL_FIFO_DEPTH + 1),
+    localparam int INDEX_BITS = $clog2(FAIL_FIFO_DEPTH)
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  clear,
+    input logic                  diagnosis,
+    input logic                  cmp_valid,
+    input logic                  main_record,
+    input logic                  spare_record,
+    input logic [           1:0] accepted,
+    input logic [           1:0] lost,
+    input logic [COUNT_BITS-1:0] popped,
+    input logic [COUNT_BITS-1:0] count,
+    input logic [           3:0] reserved,
+    input logic [           1:0] reserve,
+    input logic [           1:0] resolved,
+    input logic [           3:0] free_slots,
+    input logic                  halt,
+    input logic [  KEY_BITS-1:0] main_key,
+    input logic [  KEY_BITS-1:0] spare_key,
+    input logic [INDEX_BITS-1:0] read_offset,
+    input logic [  KEY_BITS-1:0] read_key,
+    input logic [          15:0] fail_reads,
+    input logic [          15:0] fail_rows,
+    input logic [          15:0] fail_cols,
+    input logic [          15:0] dropped
+);
+
+  localparam logic [15:0] COUNTER_MAX = 16'hFFFF;
+
+  // RECORD ORDER MODEL
+  // An independent queue of record keys, head at index 0, kept in step with the FIFO.
+  logic [KEY_BITS-1:0] model_key[FAIL_FIFO_DEPTH];
+  logic [COUNT_BITS-1:0] model_count;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      model_count <= '0;
+    end else begin
+      logic [KEY_BITS-1:0] next_key[FAIL_FIFO_DEPTH];
+      int kept;
+      kept = int'(model_count) - int'(popped);
+      for (int i = 0; i < FAIL_FIFO_DEPTH; i++) begin
+        next_key[i] = (i + int'(popped) < FAIL_FIFO_DEPTH) ? model_key[i+int'(popped)] : '0;
+      end
+      if (accepted != 2'd0 && kept < FAIL_FIFO_DEPTH) begin
+        next_key[kept] = main_record ? main_key : spare_key;
+      end
+      if (accepted == 2'd2 && kept + 1 < FAIL_FIFO_DEPTH) begin
+        next_key[kept+1] = spare_key;
+      end
+      model_key   <= next_key;
+      model_count <= COUNT_BITS'(kept + int'(accepted));
+    end
+  end
+
+  // FIFO BOUNDS AND RECORD ORDER
+  assert property (@(posedge clk) disable iff (rst) count <= COUNT_BITS'(FAIL_FIFO_DEPTH))
+  else $error("fail capture: FIFO above its depth");
+
+  assert property (@(posedge clk) disable iff (rst || clear) popped <= count)
+  else $error("fail capture: more records removed than held");
+
+  assert property (@(posedge clk) disable iff (rst) model_count == count)
+  else $error("fail capture: record lost or duplicated");
+
+  assert property (@(posedge clk) disable iff (rst)
+      COUNT_BITS'(read_offset) < count |-> read_key == model_key[read_offset])
+  else $error("fail capture: record content or order differs");
+
+  assert property (@(posedge clk) disable iff (rst || clear)
+      2'(main_record) + 2'(spare_record) == accepted + lost)
+  else $error("fail capture: record neither stored nor counted as dropped");
+
+  // DIAGNOSIS MODE
+  assert property (@(posedge clk) disable iff (rst || clear) diagnosis |-> lost == 2'd0)
+  else $error("fail capture: record dropped in diagnosis mode");
+
+  assert property (@(posedge clk) disable iff (rst || clear)
+      diagnosis |-> 32'(count) + 32'(reserved) <= FAIL_FIFO_DEPTH)
+  else $error("fail capture: reservations exceed the free room");
+
+  assert property (@(posedge clk) disable iff (rst || clear) 4'(resolved) <= reserved)
+  else $error("fail capture: compare result without a reservation");
+
+  // Every reservation belongs to an issued read, whose compare follows within the loop bound
+  assert property (@(posedge clk) disable iff (rst || clear) reserved != '0 |-> ##[0:15] cmp_valid)
+  else $error("fail capture: reservation never resolved");
+
+  assert property (@(posedge clk) disable iff (rst || clear) !diagnosis |-> reserve == 2'd0)
+  else $error("fail capture: reservation in production mode");
+
+  assert property (@(posedge clk) disable iff (rst)
+      32'(free_slots) + 32'(count) + 32'(reserved) == FAIL_FIFO_DEPTH)
+  else $error("fail capture: free slots out of step");
+
+  // HALT
+  assert property (@(posedge clk) disable iff (rst) halt |-> $past(cmp_valid))
+  else $error("fail capture: halt without a compare result");
+
+  // COUNTERS
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      clear
+  ) && $past(
+      fail_reads
+  ) == COUNTER_MAX |-> fail_reads == COUNTER_MAX)
+  else $error("fail capture: failing-read counter wrapped");
+
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      clear
+  ) && $past(
+      fail_rows
+  ) == COUNTER_MAX |-> fail_rows == COUNTER_MAX)
+  else $error("fail capture: failing-row counter wrapped");
+
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      clear
+  ) && $past(
+      dropped
+  ) == COUNTER_MAX |-> dropped == COUNTER_MAX)
+  else $error("fail capture: dropped counter wrapped");
+
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      clear
+  ) |-> fail_reads >= $past(
+      fail_reads
+  ) && fail_rows >= $past(
+      fail_rows
+  ) && dropped >= $past(
+      dropped
+  ))
+  else $error("fail capture: counter decreased without a clear");
+
+  assert property (@(posedge clk) disable iff (rst) fail_cols <= 16'(MAX_PHYS_BITS))
+  else $error("fail capture: more failing columns than columns");
+
+  assert property (@(posedge clk) disable iff (rst || clear)
+      (main_record || spare_record) && fail_reads != COUNTER_MAX |=> fail_reads != '0)
+  else $error("fail capture: fail not counted");
+
+endmodule
+
+bind tmb_fail_slot tmb_fail_capture_checker #(
+    .KEY_BITS(ELEMENT_BITS + OP_INDEX_BITS + 1 + ROW_BITS)
+) fail_capture_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .clear       (clear),
+    .diagnosis   (diagnosis),
+    .cmp_valid   (cmp.valid),
+    .main_record (main_record),
+    .spare_record(spare_record),
+    .accepted    (accepted),
+    .lost        (lost),
+    .popped      (clear ? '0 : popped),
+    .count       (count),
+    .reserved    (reserved),
+    .reserve     (feedback.reserve),
+    .resolved    (resolved),
+    .free_slots  (feedback.free_slots),
+    .halt        (feedback.halt),
+    .main_key    ({main_entry.element, main_entry.op, main_entry.spare, main_entry.row}),
+    .spare_key   ({spare_entry.element, spare_entry.op, spare_entry.spare, spare_entry.row}),
+    .read_offset (read_offset),
+    .read_key    ({read_entry.element, read_entry.op, read_entry.spare, read_entry.row}),
+    .fail_reads  (fail_reads),
+    .fail_rows   (fail_rows),
+    .fail_cols   (fail_cols),
+    .dropped     (dropped)
+);
