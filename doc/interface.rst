@@ -213,7 +213,8 @@ Top-level ports
    * - ``irq_done``, ``irq_fail``
      - out
      - 1
-     - level: some array is done, some array has failed, since its last CLEAR_STATUS
+     - level: some array is done, and some array has had a failing read since its last START or
+       CLEAR_STATUS
 
 Functional accesses use the array's repaired view (below), so a repaired array behaves as a good one.
 Each array contains a main RAM of depth x (W+2) bits and a spare-row RAM of 2 x (W+2) bits, where W is
@@ -707,7 +708,11 @@ Commands
      - 2
 
 The payload limit that the header check applies is the largest count in the table (for example 17 for
-CONFIG_ALG, 13 for SET_BP, and 16 for SET_RANKS in both builds). A shorter payload than a command needs is a PARAM_ERROR at its target.
+CONFIG_ALG, 13 for SET_BP, and 16 for SET_RANKS in both builds). At its target, a payload whose length
+differs from the one the command needs (START 2, SET_BP 3 or 13, CLEAR_BP 1, READ_FAIL 1,
+WRITE_REPAIR 2, CONFIG_ALG n + 1), a reserved bit that is set, an operation kind of 3 or a background
+code above 4 is PARAM_ERROR. A node checks the state first, then the parameters, then the budget, and
+answers with the first failure.
 
 Node commands
 ~~~~~~~~~~~~~
@@ -977,7 +982,8 @@ READ_FAIL
 READ_FAIL returns records from the head of one array's fail FIFO without removing them. Payload word 0
 bits 3:0 hold the number of records the host received in its previous read of this array, which are
 removed first, and bits 7:4 the most records to return (0 means 8). A host that lost a response reads
-again with zero. An acknowledge count above the occupancy is PARAM_ERROR with no effect.
+again with zero. An acknowledge count above the occupancy is PARAM_ERROR with no effect, and a maximum
+above 8 is taken as 8.
 
 The response's word 0 holds the number of records returned n (bits 3:0), the records left in the FIFO
 after the acknowledge (bits 7:4) and the dropped count (bits 23:8). Then come n records of seven words.
@@ -1002,7 +1008,8 @@ after the acknowledge (bits 7:4) and the dropped count (bits 23:8). Then come n 
      - spare: a spare row served the read, or the record is a raw-view spare row
    * - 0
      - 21
-     - register-file bank: word 1 is valid
+     - register-file bank: word 1 is valid. It is clear for a raw-view spare-row record, whose word 1
+       is zero
    * - 0
      - 11:0
      - logical row, or the spare row index for a raw-view spare row record
