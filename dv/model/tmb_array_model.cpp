@@ -117,7 +117,7 @@ void ArrayModel::clear() {
   in_flight = false;
 }
 
-uint32_t ArrayModel::visible_state() const { return timing_stopped ? TMB_ARRAY_STOPPED : state; }
+uint32_t ArrayModel::visible_state() const { return timing_stopped ? static_cast<uint32_t>(TMB_ARRAY_STOPPED) : state; }
 
 int ArrayModel::fifo_occupancy() const {
   const std::vector<Record>& fifo = run.diagnosis ? stream : production_kept;

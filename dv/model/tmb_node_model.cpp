@@ -38,7 +38,7 @@ Packet NodeModel::config_alg(const Packet& request) {
   for (const auto& array : arrays) {
     uint32_t state = array->visible_state();
     if (state == TMB_ARRAY_WAITING || state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
-        state == TMB_ARRAY_STOPPED || (array->in_flight && state != TMB_ARRAY_DONE)) {
+        state == TMB_ARRAY_STOPPED || array->in_flight) {
       return answer_flags(request, TMB_ST_STATE_ERROR, 0, 0);
     }
   }
@@ -76,7 +76,8 @@ Packet NodeModel::start(const Packet& request) {
   for (int slot = 0; slot < build.slots; slot++) {
     if (!(mask & (1u << slot))) continue;
     uint32_t state = arrays[slot]->visible_state();
-    if (state != TMB_ARRAY_IDLE && state != TMB_ARRAY_DONE) return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+    bool busy = (state != TMB_ARRAY_IDLE && state != TMB_ARRAY_DONE) || arrays[slot]->in_flight;
+    if (busy) return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
   }
   bool bad = request.payload.size() != 2 || !configured;
   if (!bad) {
@@ -279,7 +280,7 @@ Packet NodeModel::execute(const Packet& request) {
     }
 
     case TMB_OP_RUN_RA:
-    case TMB_OP_APPLY_RA:
+    case TMB_OP_APPLY_RA: return answer_flags(request, TMB_ST_NOT_SUPPORTED, 0, mask);
     case TMB_OP_SCAN_CONFIG: return answer_flags(request, TMB_ST_NOT_SUPPORTED, 0, 0);
     case TMB_OP_READ_RA:
     case TMB_OP_SCAN_READ: return answer(request, TMB_ST_NOT_SUPPORTED, {});

@@ -3,6 +3,7 @@
 #include <string>
 
 #include "tmb_model.h"
+#include "tmb_repair_solver.h"
 
 using namespace tmb;
 
@@ -131,7 +132,52 @@ static void framer_cases() {
         "merged nop");
 }
 
+static Record cell(bool spare, int row, std::vector<int> columns) {
+  Record record;
+  record.spare = spare;
+  record.row = row;
+  for (int column : columns) record.syndrome.set(column, true);
+  return record;
+}
+
+static void repair_cases() {
+  const int width = 16;
+  // A dead main row that also fails in both spare columns, and a dead data column
+  std::vector<Record> stream;
+  std::vector<int> all;
+  for (int column = 0; column < width + 2; column++) all.push_back(column);
+  stream.push_back(cell(false, 7, all));
+  for (int row = 0; row < 64; row++) {
+    if (row != 7) stream.push_back(cell(false, row, {3}));
+  }
+  RepairSolution solution = solve_repair(stream, width);
+  check(solution.repairable && solution.rows_used == 1 && solution.cols_used == 1,
+        "dead row and dead column repaired with one of each");
+  check(repair_covers(stream, width, solution.repair), "solution covers");
+
+  // Three dead rows and three dead columns cannot be repaired
+  std::vector<Record> hopeless;
+  for (int row : {1, 2, 3}) hopeless.push_back(cell(false, row, {row + 5}));
+  for (int row : {10, 11, 12}) hopeless.push_back(cell(false, row, {row}));
+  check(!solve_repair(hopeless, width).repairable, "six scattered fails are unrepairable");
+
+  // A failing spare row is used only where its failing column is replaced
+  std::vector<Record> spare_case{cell(false, 4, {2}), cell(false, 9, {5}), cell(false, 20, {8}), cell(true, 0, {11})};
+  RepairSolution spare_solution = solve_repair(spare_case, width);
+  check(spare_solution.repairable && repair_covers(spare_case, width, spare_solution.repair),
+        "failing spare row avoided or covered");
+  RepairRegister bad;
+  bad.row_valid[0] = true;
+  bad.row[0] = 4;
+  bad.row_valid[1] = true;
+  bad.row[1] = 9;
+  bad.col_valid[0] = true;
+  bad.col[0] = 8;
+  check(!repair_covers(spare_case, width, bad), "spare row 0 with an uncovered fail is refused");
+}
+
 int main() {
+  repair_cases();
   crc_cases();
   bound_cases();
   march_cases();
