@@ -26,7 +26,7 @@ test:
 
 # PROTOCOL MODELS
 model:
-	$(MAKE) -C model BUILD_DIR=$(BUILD)/model
+	$(MAKE) -C model BUILD_DIR=$(BUILD)/protocol
 
 clean:
 	rm -rf $(BUILD)

@@ -871,6 +871,12 @@ number of stops and resumes equals the stream of an uninterrupted run. A stop re
 takes effect at the end of the pause. A stop on a waiting array stops it before its first operation,
 keeping its place in the power queue.
 
+How many operations issue after the one that causes a stop at compare (a failing read with stop on
+fail, or a data breakpoint) is set by the pipeline and is not fixed here. A stop whose stop point lies
+past the last operation leaves the array DONE, still reporting the stop cause, and RESUME is then
+refused. A stop that arrives before a pause starts stops in front of the pause, which then runs whole
+after RESUME.
+
 STOP is refused with STATE_ERROR unless every masked array is waiting or running. RESUME is refused
 unless every masked array is stopped. CLEAR_STATUS returns stopped and done arrays to IDLE, empties
 their fail FIFOs, zeroes their counters and releases their power. It acts on idle arrays too, and is
@@ -983,7 +989,11 @@ READ_FAIL returns records from the head of one array's fail FIFO without removin
 bits 3:0 hold the number of records the host received in its previous read of this array, which are
 removed first, and bits 7:4 the most records to return (0 means 8). A host that lost a response reads
 again with zero. An acknowledge count above the occupancy is PARAM_ERROR with no effect, and a maximum
-above 8 is taken as 8.
+above 8 is taken as 8. A host with no answer to a READ_FAIL sends the same packet again, with the same
+sequence number and acknowledge count. A DUPLICATE answer then means the first one ran, and the next
+READ_FAIL acknowledges zero. After a port reset the host reads with acknowledge zero and drops records it
+already holds, which it can tell because no two records of a run have the same element, operation, row
+and spare flag. Whether a READ_FAIL returns a record written in its own clock is free.
 
 The response's word 0 holds the number of records returned n (bits 3:0), the records left in the FIFO
 after the acknowledge (bits 7:4) and the dropped count (bits 23:8). Then come n records of seven words.
