@@ -1142,7 +1142,7 @@ Root commands
    * - SET_BUDGET
      - word 0 bits 15:0 budget
      - word 0 the budget in force. BUDGET_ERROR if the new budget is below the weight of an array
-       that is started and not done (waiting, running, stopping or stopped)
+       that is started and not done (waiting, running, stopping or stopped), or below the weight in use
    * - SET_RANKS
      - A / 4 words, rank of array 4i+j in bits 8j+7:8j of word i
      - none. PARAM_ERROR for another length
@@ -1275,8 +1275,9 @@ At Update-DR the word shifted in is written into the reserved slot when in_ready
 in_valid is 1. Otherwise the reservation is released and the word is discarded. The captured response
 word is removed from the outbound FIFO at Update-DR when out_valid was captured as 1. So the host learns
 the fate of each word in the scan that carries it, and a host that shifts fewer than 34 bits loses the
-captured response word. A scan that ends in Test-Logic-Reset writes and removes nothing. A host fetches
-responses by shifting words with in_valid 0.
+captured response word. A scan that shifts fewer than 34 bits writes nothing. A scan that ends in
+Test-Logic-Reset writes and removes nothing, and a core reset between Capture-DR and Update-DR loses the
+word. A host fetches responses by shifting words with in_valid 0.
 
 .. list-table:: STATUS register
    :header-rows: 1
@@ -1303,6 +1304,9 @@ responses by shifting words with in_valid 0.
      - zero
 
 The core refreshes the snapshot continuously through a handshake, so Capture-DR never waits on ``clk``.
+The handshake moves only while TCK runs, so after TCK has been stopped the host should give about 8 TCK
+cycles in Run-Test/Idle before capturing STATUS. Bit 2 is made on the TCK side, which alone knows that
+the crossing is flushed.
 
 Where requests meet
 -------------------

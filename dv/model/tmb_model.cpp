@@ -291,9 +291,16 @@ Packet Model::root(const Packet& request) {
     case TMB_OP_SET_BUDGET: {
       if (payload.size() != 1 || (payload[0] >> 16)) return answer(TMB_ST_PARAM_ERROR, {budget});
       uint32_t value = payload[0];
+      uint32_t in_use = 0;
       for (int array = 0; array < build.arrays(); array++) {
         if (started(array) && static_cast<uint32_t>(weight(array)) > value) return answer(TMB_ST_BUDGET_ERROR, {budget});
+        const ArrayModel& model = *nodes[array / build.slots]->arrays[array % build.slots];
+        uint32_t state = model.visible_state();
+        if (model.granted && (state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING || state == TMB_ARRAY_STOPPED)) {
+          in_use += weight(array);
+        }
       }
+      if (value < in_use) return answer(TMB_ST_BUDGET_ERROR, {budget});
       budget = value;
       for (auto& node : nodes) node->budget_copy = value;
       return answer(TMB_ST_OK, {budget});

@@ -1,0 +1,48 @@
+TEST_TARGETS += test-root
+
+# The root controller and power scheduler on both builds: every root command, budget refusals, and
+# random array requests with a priority check of each grant.
+ROOT_OUT := $(BUILD)/root
+ROOT_FILES = -f rtl/pkg_$(1).f -f rtl/if/if.f rtl/root/tmb_power_sched.sv rtl/root/tmb_root_ctrl.sv \
+	rtl/sva/tmb_root_ctrl_checker.sv rtl/sva/tmb_power_sched_checker.sv dv/tb/root/tb_root.sv
+ROOT_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/root/tmb_power_sched.sv \
+	rtl/root/tmb_root_ctrl.sv rtl/sva/tmb_root_ctrl_checker.sv rtl/sva/tmb_power_sched_checker.sv \
+	rtl/*.f dv/tb/root/*)
+ROOT_TESTS := small:1 small:2 small:3 large:1 large:2 large:3
+
+# Runs every test with the binaries under $(1), passing $(2) as extra arguments.
+define root_run
+	@pass=0; fail=0; \
+	for entry in $(ROOT_TESTS); do \
+	  build=$${entry%%:*}; seed=$${entry##*:}; log=$(1)/$$build/root-$$seed.log; \
+	  if $(1)/$$build/Vtb_root +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(2) \
+	      > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    pass=$$((pass + 1)); echo "root $$build seed $$seed: pass"; \
+	  else \
+	    fail=$$((fail + 1)); echo "root $$build seed $$seed: FAIL (see $$log)"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+endef
+
+$(ROOT_OUT)/sim/%/Vtb_root: $(ROOT_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(call ROOT_FILES,$*) \
+	  --top-module tb_root -Mdir $(@D)
+
+$(ROOT_OUT)/cov/%/Vtb_root: $(ROOT_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
+	  $(call ROOT_FILES,$*) --top-module tb_root -Mdir $(@D)
+
+.PHONY: test-root cov-root
+
+test-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root
+	$(call root_run,$(ROOT_OUT)/sim,)
+
+cov-root: $(ROOT_OUT)/cov/small/Vtb_root $(ROOT_OUT)/cov/large/Vtb_root
+	rm -f $(ROOT_OUT)/cov/*/*.dat
+	$(call root_run,$(ROOT_OUT)/cov,+verilator+coverage+file+$$log.dat)
+	verilator_coverage --write $(ROOT_OUT)/cov/root.dat $(ROOT_OUT)/cov/*/*.dat
+	verilator_coverage --annotate $(ROOT_OUT)/cov/annotated --annotate-min 1 \
+	  $(ROOT_OUT)/cov/root.dat | tail -3

@@ -1,0 +1,77 @@
+TEST_TARGETS += test-tap
+
+# The TAP and its crossing read no build constant, so the small build runs every test and the large
+# build runs a few again. The crossing stress test replaces the synchronizer with a model that
+# resolves a late change at random, and runs on its own seeds.
+TAP_OUT := $(BUILD)/tap
+TAP_FILES = -f rtl/pkg_$(1).f -f rtl/if/if.f -f rtl/common/common.f -f rtl/tap/tap.f \
+	-f rtl/sva/tap_sva.f dv/tb/tap/tb_tap.sv
+TAP_FIFO_FILES := dv/tb/tap/tmb_sync_meta.sv rtl/common/tmb_async_fifo.sv \
+	rtl/sva/tmb_async_fifo_checker.sv dv/tb/tap/tb_async_fifo.sv
+TAP_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.sv rtl/tap/*.sv \
+	rtl/sva/tmb_tap*.sv rtl/sva/tmb_async_fifo_checker.sv rtl/*.f rtl/*/*.f dv/tb/tap/*)
+TAP_TESTS := small:walk:1 small:walk:2 small:walk:3 small:status:1 small:status:2 \
+	small:packet:1 small:packet:2 small:packet:3 small:trst:1 small:trst:2 small:trst:3 \
+	small:tms_reset:1 small:tms_reset:2 small:tms_reset:3 small:core_reset:1 \
+	small:core_reset:2 small:core_reset:3 large:walk:4 large:packet:4 large:core_reset:4
+TAP_FIFO_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24 25 26 27 28 \
+	29 30 31 32 33 34 35 36 37 38 39 40
+
+# Runs every test with the binaries under $(1), passing $(2) as extra arguments.
+define tap_run
+	@pass=0; fail=0; \
+	for entry in $(TAP_TESTS); do \
+	  build=$${entry%%:*}; test=$${entry#*:}; name=$${test%%:*}; seed=$${test##*:}; \
+	  log=$(1)/$$build/$$name-$$seed.log; \
+	  if $(1)/$$build/Vtb_tap +test=$$name +seed=$$seed +verilator+rand+reset+2 \
+	      +verilator+seed+$$seed $(2) > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    pass=$$((pass + 1)); echo "tap $$build $$name seed $$seed: pass"; \
+	  else \
+	    fail=$$((fail + 1)); echo "tap $$build $$name seed $$seed: FAIL (see $$log)"; \
+	  fi; \
+	done; \
+	for seed in $(TAP_FIFO_SEEDS); do \
+	  log=$(1)/fifo/fifo-$$seed.log; \
+	  if $(1)/fifo/Vtb_async_fifo +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      $(2) > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); echo "tap crossing stress seed $$seed: FAIL (see $$log)"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+endef
+
+$(TAP_OUT)/sim/fifo/Vtb_async_fifo: $(TAP_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(TAP_FIFO_FILES) \
+	  --top-module tb_async_fifo -Mdir $(@D)
+
+$(TAP_OUT)/sim/%/Vtb_tap: $(TAP_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(call TAP_FILES,$*) \
+	  --top-module tb_tap -Mdir $(@D)
+
+$(TAP_OUT)/cov/fifo/Vtb_async_fifo: $(TAP_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
+	  $(TAP_FIFO_FILES) --top-module tb_async_fifo -Mdir $(@D)
+
+$(TAP_OUT)/cov/%/Vtb_tap: $(TAP_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
+	  $(call TAP_FILES,$*) --top-module tb_tap -Mdir $(@D)
+
+.PHONY: test-tap cov-tap
+
+test-tap: $(TAP_OUT)/sim/small/Vtb_tap $(TAP_OUT)/sim/large/Vtb_tap \
+	  $(TAP_OUT)/sim/fifo/Vtb_async_fifo
+	$(call tap_run,$(TAP_OUT)/sim,)
+
+cov-tap: $(TAP_OUT)/cov/small/Vtb_tap $(TAP_OUT)/cov/large/Vtb_tap \
+	  $(TAP_OUT)/cov/fifo/Vtb_async_fifo
+	rm -f $(TAP_OUT)/cov/*/*.dat
+	$(call tap_run,$(TAP_OUT)/cov,+verilator+coverage+file+$$log.dat)
+	verilator_coverage --write $(TAP_OUT)/cov/tap.dat $(TAP_OUT)/cov/*/*.dat
+	verilator_coverage --annotate $(TAP_OUT)/cov/annotated --annotate-min 1 \
+	  $(TAP_OUT)/cov/tap.dat | tail -3

@@ -1,0 +1,183 @@
+// Crossing between the TAP on tck and the core on clk: word FIFOs, status snapshot and TAP reset.
+module tmb_tap_bridge
+  import tmb_pkg::*;
+#(
+    parameter int FIFO_DEPTH = 8
+) (
+    // TCK SIDE
+    input  logic  tck,
+    input  logic  tap_in_reset,
+    output logic  packet_in_ready,
+    output logic  packet_out_valid,
+    output word_t packet_out_data,
+    input  logic  packet_write,
+    input  word_t packet_write_data,
+    input  logic  packet_read,
+    output word_t status_snapshot,
+
+    // CORE SIDE
+    input  logic              clk,
+    input  logic              rst,
+    input  logic              boot_done,
+    input  word_t             status,
+    output logic              tap_reset,
+           tmb_word_if.source to_framer,
+           tmb_word_if.sink   from_egress
+);
+
+  localparam int STATUS_DEPTH = 2;
+  localparam int STATUS_READY_BIT = 2;
+
+  // TAP RESET INTO CLK
+  // Both flops start at one, so a core reset never reports a TAP that merely sits in reset.
+  logic tap_in_reset_clk;
+  logic tap_in_reset_last;
+
+  tmb_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) tap_reset_sync (
+      .clk(clk),
+      .rst(rst),
+      .async_in(tap_in_reset),
+      .sync_out(tap_in_reset_clk)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tap_in_reset_last <= 1'b1;
+    end else begin
+      tap_in_reset_last <= tap_in_reset_clk;
+    end
+  end
+
+  assign tap_reset = tap_in_reset_clk && !tap_in_reset_last;
+
+  // INBOUND WORDS
+  logic  inbound_ready;
+  logic  inbound_read_active;
+  logic  inbound_active;
+  logic  inbound_valid;
+  word_t inbound_data;
+
+  tmb_async_fifo #(
+      .WIDTH(WORD_BITS),
+      .DEPTH(FIFO_DEPTH)
+  ) inbound_fifo (
+      .write_clk(tck),
+      .write_rst(tap_in_reset),
+      .write_flush(1'b0),
+      .write_valid(packet_write),
+      .write_ready(inbound_ready),
+      .write_data(packet_write_data),
+      .write_active(inbound_active),
+      .read_clk(clk),
+      .read_rst(rst),
+      .read_flush(tap_reset),
+      .read_valid(inbound_valid),
+      .read_ready(to_framer.ready),
+      .read_data(inbound_data),
+      .read_active(inbound_read_active)
+  );
+
+  assign to_framer.valid = inbound_valid;
+  assign to_framer.data  = inbound_data;
+
+  // OUTBOUND WORDS
+  logic outbound_ready;
+  logic outbound_valid;
+  logic outbound_active;
+  logic outbound_write_active;
+
+  tmb_async_fifo #(
+      .WIDTH(WORD_BITS),
+      .DEPTH(FIFO_DEPTH)
+  ) outbound_fifo (
+      .write_clk(clk),
+      .write_rst(rst),
+      .write_flush(tap_reset),
+      .write_valid(from_egress.valid),
+      .write_ready(outbound_ready),
+      .write_data(from_egress.data),
+      .write_active(outbound_write_active),
+      .read_clk(tck),
+      .read_rst(tap_in_reset),
+      .read_flush(1'b0),
+      .read_valid(outbound_valid),
+      .read_ready(packet_read),
+      .read_data(packet_out_data),
+      .read_active(outbound_active)
+  );
+
+  assign from_egress.ready = outbound_ready;
+
+  // PACKET READINESS
+  logic boot_done_tck;
+  logic packet_ready;
+
+  tmb_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) boot_sync (
+      .clk(tck),
+      .rst(tap_in_reset),
+      .async_in(boot_done),
+      .sync_out(boot_done_tck)
+  );
+
+  assign packet_ready = inbound_active && outbound_active && boot_done_tck;
+  assign packet_in_ready = packet_ready && inbound_ready;
+  assign packet_out_valid = packet_ready && outbound_valid;
+
+  // STATUS SNAPSHOT
+  // The core pushes its status whenever the two-entry FIFO has room, and the TCK side pops every
+  // word into the snapshot. While the crossing is being cleared the snapshot reads zero.
+  logic  status_valid;
+  logic  status_active;
+  logic  status_write_ready;
+  logic  status_write_active;
+  word_t status_data;
+  word_t snapshot;
+
+  tmb_async_fifo #(
+      .WIDTH(WORD_BITS),
+      .DEPTH(STATUS_DEPTH)
+  ) status_fifo (
+      .write_clk(clk),
+      .write_rst(rst),
+      .write_flush(1'b0),
+      .write_valid(1'b1),
+      .write_ready(status_write_ready),
+      .write_data(status),
+      .write_active(status_write_active),
+      .read_clk(tck),
+      .read_rst(tap_in_reset),
+      .read_flush(1'b0),
+      .read_valid(status_valid),
+      .read_ready(1'b1),
+      .read_data(status_data),
+      .read_active(status_active)
+  );
+
+  always_ff @(posedge tck) begin
+    if (tap_in_reset || !status_active) begin
+      snapshot <= '0;
+    end else if (status_valid) begin
+      snapshot <= status_data;
+    end
+  end
+
+  // Bit 2 is made here, because only the TCK side knows that the crossing is flushed.
+  always_comb begin
+    status_snapshot = snapshot;
+    status_snapshot[STATUS_READY_BIT] = packet_ready;
+  end
+
+  // The clk side reads only the FIFOs' data flags, the TCK side decides readiness
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_flags;
+  assign unused_flags = ^{inbound_read_active, outbound_write_active, status_write_ready,
+                          status_write_active};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
