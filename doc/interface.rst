@@ -794,7 +794,8 @@ words 1 to n are the elements.
    * - 1:0
      - zero
 
-A pause element has bit 31 set, bits 30:24 zero and the pause length in clocks in bits 23:0. Operation
+A pause element has bit 31 set, bits 30:24 zero and the pause length in clocks in bits 23:0. A length
+of zero takes one clock. Operation
 kinds are 0 read, 1 write and 2 read-during-write. Read with polarity p expects background data XOR p.
 Write with polarity p writes background XOR p. Read-during-write with polarity p writes background XOR p
 on the write port and in the same cycle reads the same address on the read port, expecting the old value
@@ -1064,7 +1065,7 @@ Each array has a 44-bit repair register: two spare rows (valid and 12-bit row) a
      - zero
 
 A valid spare row replaces the logical row it names, with spare row 0 winning if both name one row.
-Reads and writes of that row then go to the spare row only. A valid spare column k replaces data bit
+Reads of that row then come from the spare row, and writes go to the spare row and to the main row. A valid spare column k replaces data bit
 ``column`` in every row by physical column W+k, with spare column 0 winning if both name one bit. On a
 repaired-view or functional write, physical column W+k receives the logical bit it replaces, or zero when
 spare column k is not valid, and the data columns receive their own logical bits. WRITE_REPAIR is refused with STATE_ERROR unless the array is IDLE or
@@ -1224,6 +1225,49 @@ bits of the word on ``fuse_data_in`` on the next 39 rising edges. A program send
 waits while ``fuse_busy`` is high. A programmed bit can only go from 0 to 1. ``fuse_select`` falls to
 end the transaction.
 
+``fuse_clk`` runs continuously. The controller changes ``fuse_select`` and ``fuse_data_out`` only while
+``fuse_clk`` is low, and the macro samples them at rising edges. The first rising edge with
+``fuse_select`` high takes operation bit 0, so the header occupies rising edges 1 to 8. The macro
+drives read bit j after rising edge 9 + j, and the controller samples it before the next rising edge.
+Program bit j is sampled at rising edge 9 + j, and ``fuse_busy`` rises at edge 47 and stays high while
+the word is programmed. ``fuse_select`` stays low for at least one rising edge between transactions. A
+program whose ``fuse_busy`` stays high for 65,535 ``fuse_clk`` periods ends the command with FUSE_ERROR.
+
+Root copy and commands
+~~~~~~~~~~~~~~~~~~~~~~
+
+The root keeps its own copy of the whole chain. Boot fills it from the fuses, and CHAIN_CAPTURE,
+FUSE_PROGRAM and FUSE_VERIFY fill it from the active registers. The commands use it as follows:
+
+- CHAIN_CAPTURE pulses capture and shifts the chain out into the root copy, then captures and shifts it
+  out once more and compares the two CRCs. A mismatch repeats the pair once and then gives CHAIN_ERROR.
+  Word 0 of the response is the CRC of the captured bits.
+- CHAIN_LOAD loads the root copy into the chain with the checked load above. Word 0 of the response is
+  the CRC of the bits sent.
+- FUSE_PROGRAM runs CHAIN_CAPTURE, compresses the root copy and programs the n words of the signature
+  into words 0 to n-1 of each copy. It then reads those words back and compares all 39 bits of each
+  with the word programmed.
+- FUSE_VERIFY runs CHAIN_CAPTURE and compresses in the same way, and then only reads back and compares.
+- FUSE_BOOT clears the root copy and reruns the boot sequence. ``boot_done`` stays high, and
+  ``boot_error`` takes the new outcome.
+- FUSE_READ returns one fuse word as stored, without correction. Word 1 holds the check bits in bits
+  6:0.
+
+CHAIN_LOAD, FUSE_PROGRAM and FUSE_BOOT are refused with STATE_ERROR while any array is waiting, running,
+stopping or stopped, because each of them can rewrite repair registers. A payload of the wrong length,
+or a FUSE_READ address word with a bit above bit 5 set, is PARAM_ERROR. The state is checked first. A
+failed chain check answers CHAIN_ERROR, and a signature that does not fit, a verify difference or an
+uncorrectable or invalid signature answers FUSE_ERROR. Refused and failed commands carry no payload.
+
+An array is listed in the signature when any of its four valid bits is set, in increasing array order,
+so at most 15 arrays fit. A header is valid when it is all zero, or when bits 31:24 hold 0xA5, bits
+23:8 are zero and the count is at most 15. Boot reads the header and then only the words it calls for.
+An entry that names an array at or beyond A, or has a bit above bit 17 of its second word set, makes the
+signature invalid. In word 0 of the FUSE_PROGRAM, FUSE_VERIFY and FUSE_BOOT responses, bits 15:8 count
+the bits corrected and bits 23:16 the words taken from copy B while reading. Program and verify compare
+whole words, so they return zero in both fields. After a fuse error the chain is not loaded, so the
+repair registers keep their values (zero after a core reset).
+
 TAP
 ---
 
@@ -1342,6 +1386,10 @@ Where requests meet
      - the test is untouched. Responses to TAP commands still in flight are dropped
    * - functional and test accesses
      - functional accesses are ignored while test_active is high
+   * - a functional read and write of a single-port array in one clock
+     - the write is done and the read is dropped; the read data keeps its previous value
+   * - a functional read and write of one address of a 1R1W array in one clock
+     - the read returns the old value
 
 March C- cycle budget
 ---------------------

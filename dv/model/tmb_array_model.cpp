@@ -313,10 +313,12 @@ void ArrayModel::run_until_stop(const NodeModel& node_model) {
       Bits data = pattern(row, polarity, width);
       if (kind == TMB_KIND_WRITE) {
         memory.write(physical_row, to_physical(data), time);
+        if (spare_row >= 0) main->write(row, to_physical(data), time);
       } else {
         Bits expected = kind == TMB_KIND_READ ? data : pattern(row, !polarity, width);
         Bits physical = kind == TMB_KIND_READ ? memory.read(physical_row, time)
                                               : memory.read_during_write(physical_row, to_physical(data), time);
+        if (kind == TMB_KIND_RDW && spare_row >= 0) main->write(row, to_physical(data), time);
         Bits actual = to_logical(physical);
         Bits syndrome = (actual ^ expected).masked(width);
         fail_here = syndrome.any();

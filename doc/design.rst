@@ -1,0 +1,114 @@
+Design
+======
+
+The block has two clock domains. The TAP and the TCK side of the crossing run on ``tck``. Everything
+else runs on ``clk`` at 425 MHz, which in ASAP7 allows about two 32-bit adds per stage, so every unit is
+pipelined to that depth from the start. Units talk through SystemVerilog interfaces with modports
+(``rtl/if``), and the top has flat ports. Each unit's assertions sit in a bound checker module in
+``rtl/sva``.
+
+Packets move through the block as flits (``flit_t``): a 32-bit word with first and last marks, the
+port it came from, the port's epoch and, on the last flit of scan data, the verdict. The sync word and
+the CRC exist only at the ports. The framers strip them and the egress adds them back.
+
+TAP and crossing
+----------------
+
+``tmb_tap`` is the IEEE 1149.1 controller with a 4-bit instruction register. TDO changes on the falling
+edge. ``trst_n`` resets the TAP asynchronously, as the standard requires, and is the one asynchronous
+reset of the design. The PACKET register is 34 bits. At Capture-DR it samples whether the inbound FIFO
+has reserved a slot for this scan and whether a response word is waiting. At Update-DR it writes the
+shifted word into the reserved slot and removes the captured response word.
+
+``tmb_tap_bridge`` holds two gray-coded asynchronous FIFOs of 8 words (``tmb_async_fifo``) and the status
+snapshot, which crosses by a request and acknowledge handshake so that Capture-DR never waits for
+``clk``. A TAP reset flushes the clk sides and sends a one-clock ``tap_reset`` pulse to the core. A core
+reset flushes the TCK sides through a handshake, and the TCK side reports ``in_ready`` low until both
+sides are empty and boot is done.
+
+Ingress
+-------
+
+``tmb_framer`` takes one word per clock. Its state machine hunts for the sync word, checks the header
+(``tmb_framer_check``), and runs the CRC one XOR level per word. Command packets go into
+``tmb_packet_store``, a 68-word store in flops that holds two longest command packets, so one can wait for
+the arbiter while the next arrives. A packet is committed only when its CRC, sequence and address
+checks pass, and rolled back otherwise. Scan data packets are forwarded as they arrive, with the verdict
+on the last flit. A failed packet produces one error response on the framer's own stream to the egress.
+
+At header acceptance the framer asks its port's egress for the reservation of the largest response plus
+four words and holds its input until it gets it. When a command packet fails, the framer returns all of
+its reservation but four words, which the egress releases when it queues the error response. On a port
+reset the framer drops its reservation without releasing it, because the egress zeroes that port's
+reservations in the same clock.
+
+``tmb_inject`` takes whole packets from the two framers in turn and tags them with the port's epoch.
+Root commands go to ``tmb_root_ctrl``, the rest to the ring. It counts outstanding ring commands, and a
+root command waits until the count is zero, while no ring packet is injected. A multicast allocates a
+merge table entry before its first flit leaves, and is held while the table is full or while its key
+is still in the table. Scan data packets return round the ring to the arbiter, which counts their tails.
+
+Ring
+----
+
+``tmb_ring_router`` has a command and a response channel, each with credit flow control. The command
+input buffer (``tmb_ring_buffer``) holds 38 words: one longest command packet (34) and the four words in
+flight on the credit loop, which the router bench showed to be the exact minimum for one word per clock.
+The buffer is read separately by the local and the forward copy, and a word is freed when both copies
+are done. A response crosses a node in two clocks. A command packet leaves in the clock after its last
+word arrived. Scan data passes cut-through, one extra clock per node for its route word, and always goes
+to the end of the ring. Local responses are injected between passing packets, packet by packet, in fair
+alternation.
+
+``tmb_merge`` takes the ring's return. It looks each response up by port, epoch and sequence number in an
+8-entry table. A unicast response passes straight to the egress. A part of a multicast updates its
+entry, and the last part produces the merged response.
+
+``tmb_egress`` takes whole responses from four sources (merge, root controller and the two framers),
+queues each into its port's 128-word buffer with the sync word in front and the CRC behind, and drops
+ring and root responses whose epoch is stale. The framers' own error responses belong to the framer's
+current session and are never stale.
+
+Node
+----
+
+``tmb_node`` groups one lane partition: a router, ``tmb_node_ctrl``, ``tmb_fail_capture``, four array
+slices of ``tmb_march_seq`` and ``tmb_mem_wrap``, and the scan unit's place. The sideband to the root is
+registered once inside the node and once at the root in each direction, so every node sees a grant or a
+strobe on the same clock.
+
+``tmb_node_ctrl`` executes commands strictly in order. ``tmb_node_decode`` holds every command check, in
+the order state, parameters, budget, and ``tmb_node_response`` builds each response into a small output
+queue that sends it gap-free, because the router would otherwise stall passing traffic. The microcode
+store is 16 element words in flops, shared by the four sequencers.
+
+``tmb_fail_capture`` has one ``tmb_fail_slot`` per array. Each holds an 8-record FIFO with two write
+ports (``tmb_fail_fifo``), so a raw-view read of row 0 or 1 can write its main and its spare-row record in
+one clock. In diagnosis mode the sequencer reserves slots at issue. The slot's free count is registered
+and already net of every reservation, and a passing compare returns its slot. In production mode nothing
+is reserved and records beyond the room are counted and dropped. The slot also keeps the counters, the
+sticky column map and the data breakpoint compare, and raises the halt for stop on fail.
+
+Array slice
+-----------
+
+``tmb_march_seq`` issues one operation per clock. The address generator and the next element are
+computed one clock ahead, so there is no bubble within or between elements. A stop stops issue at once,
+waits for the wrapper's pipeline to drain and keeps the first operation never issued as the stop point.
+Resume continues there.
+
+``tmb_mem_wrap`` contains the main RAM (depth x (width + 2)) and the spare-row RAM (2 x (width + 2))
+behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The spare-row CAM (``tmb_spare_cam``)
+compares the logical row in parallel with the RAM access, and ``tmb_repair_map`` steers the two spare
+columns. The functional path uses the same mapping. The compare (``tmb_compare``) has two stages, XOR
+and then mask and reduce, aligned to the read latency, and ``tmb_background`` makes the expected data.
+The 44-bit repair register is also a segment of the serial repair chain.
+
+Root
+----
+
+``tmb_root_ctrl`` executes root commands one at a time and reads the framers' counters and the power
+scheduler's state. ``tmb_power_sched`` grants at most one array every two clocks. The first stage checks
+for every waiting array whether its weight fits the budget left after the grant in flight, and the
+second picks the lowest rank among those that fit with a 64-way tree. Releases are applied one per
+clock, when an array's request drops.

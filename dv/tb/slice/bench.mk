@@ -1,0 +1,44 @@
+TEST_TARGETS += test-slice
+
+# One simulation runs every array shape of the builds plus the corners of the parameter range, each
+# slice on its own fixed seed, with the bound checkers on.
+SLICE_OUT := $(BUILD)/slice
+SLICE_FILES := -f rtl/pkg_large.f -f rtl/if/if.f -f rtl/array/array.f -f rtl/sva/array_sva.f \
+	-f dv/tb/slice/slice.f
+SLICE_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/array/*.sv rtl/array/array.f \
+	rtl/sva/tmb_march_seq_checker.sv rtl/sva/tmb_mem_wrap_checker.sv rtl/sva/array_sva.f \
+	dv/tb/slice/*)
+
+# Runs the bench binary $(1) with the extra arguments $(2) and prints the closing count.
+define slice_run
+	@log=$(dir $(1))test.log; \
+	$(1) +verilator+rand+reset+2 +verilator+seed+1 $(2) > $$log 2>&1; status=$$?; \
+	grep -E '^(PASS|FAIL|ERROR|BUDGET)|%Error|%Fatal' $$log; \
+	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	if [ -z "$$line" ]; then \
+	  echo "slice bench ended without its count (exit $$status), see $$log"; \
+	  echo "0 passed, 1 failed"; exit 1; \
+	fi; \
+	echo "$$line"; test $$status -eq 0
+endef
+
+$(SLICE_OUT)/sim/Vtb_slice: $(SLICE_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 $(SLICE_FILES) \
+	  --top-module tb -Mdir $(@D) -o Vtb_slice > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+$(SLICE_OUT)/cov/Vtb_slice: $(SLICE_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 --coverage-line \
+	  --coverage-user $(SLICE_FILES) --top-module tb -Mdir $(@D) -o Vtb_slice \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+.PHONY: test-slice cov-slice
+
+test-slice: $(SLICE_OUT)/sim/Vtb_slice
+	$(call slice_run,$(SLICE_OUT)/sim/Vtb_slice,)
+
+cov-slice: $(SLICE_OUT)/cov/Vtb_slice
+	$(call slice_run,$(SLICE_OUT)/cov/Vtb_slice,+verilator+coverage+file+$(SLICE_OUT)/cov/slice.dat)
+	verilator_coverage --annotate $(SLICE_OUT)/cov/annotated --annotate-min 1 \
+	  $(SLICE_OUT)/cov/slice.dat | tail -3

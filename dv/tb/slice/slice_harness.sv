@@ -1,0 +1,1344 @@
+// One array slice with models of its power grant and fail capture, checked against the reference.
+module slice_harness
+  import tmb_pkg::*;
+  import slice_pkg::*;
+#(
+    parameter bit              TWO_PORT    = 1'b0,
+    parameter int              DEPTH       = 64,
+    parameter int              ADDR_BITS   = 6,
+    parameter int              WIDTH       = 16,
+    parameter int              LATENCY     = 1,
+    parameter int              RANDOM_RUNS = 4,
+    parameter longint unsigned SEED        = 1
+) (
+    input  logic clk,
+    output int   passed,
+    output int   failed,
+    output bit   finished
+);
+
+  localparam int PHYS_BITS = WIDTH + 2;
+  localparam int BIG = DEPTH >= 1024;
+  localparam int MARCH_C_OPS = 10 * DEPTH;
+  localparam string RAM_SCOPE = TWO_PORT ? "g_two_port" : "g_single_port";
+
+  // DESIGN UNDER TEST
+  logic                     rst;
+  logic                     chain_shift;
+  logic                     chain_update;
+  logic                     chain_capture;
+  logic                     chain_in;
+  logic                     chain_out;
+  logic                     func_read;
+  logic [     ROW_BITS-1:0] func_read_addr;
+  logic [MAX_DATA_BITS-1:0] func_read_data;
+  logic                     func_write;
+  logic [     ROW_BITS-1:0] func_write_addr;
+  logic [MAX_DATA_BITS-1:0] func_write_data;
+  logic                     test_active;
+
+  tmb_seq_ctrl_if ctrl ();
+  tmb_test_if test ();
+  tmb_cmp_if cmp ();
+  tmb_fail_fb_if fail_fb ();
+  tmb_wrap_ctrl_if wrap_ctrl ();
+
+  tmb_march_seq #(
+      .TWO_PORT(TWO_PORT),
+      .DEPTH(DEPTH),
+      .ADDR_BITS(ADDR_BITS),
+      .WIDTH(WIDTH),
+      .LATENCY(LATENCY)
+  ) seq (
+      .clk(clk),
+      .rst(rst),
+      .ctrl(ctrl),
+      .test(test),
+      .fail_fb(fail_fb)
+  );
+
+  tmb_mem_wrap #(
+      .TWO_PORT(TWO_PORT),
+      .DEPTH(DEPTH),
+      .ADDR_BITS(ADDR_BITS),
+      .WIDTH(WIDTH),
+      .LATENCY(LATENCY)
+  ) wrap (
+      .clk(clk),
+      .rst(rst),
+      .test(test),
+      .cmp(cmp),
+      .ctrl(wrap_ctrl),
+      .chain_shift(chain_shift),
+      .chain_update(chain_update),
+      .chain_capture(chain_capture),
+      .chain_in(chain_in),
+      .chain_out(chain_out),
+      .func_read(func_read),
+      .func_read_addr(func_read_addr),
+      .func_read_data(func_read_data),
+      .func_write(func_write),
+      .func_write_addr(func_write_addr),
+      .func_write_data(func_write_data),
+      .test_active(test_active)
+  );
+
+  // BENCH STATE
+  slice_random random;
+  slice_reference reference;
+  fault_set main_faults;
+  fault_set spare_faults;
+  string test_name;
+  int errors;
+  longint cycle;
+  repair_t repair_now;
+
+  // Run knobs
+  march_element_t algorithm[$];
+  int stride;
+  bit knob_raw;
+  bit knob_diagnosis;
+  bit knob_stop_on_fail;
+  background_e knob_background;
+  word_t knob_word;
+  int knob_grant_delay;
+  bit knob_hold_grant;
+  int knob_release_delay;
+  int knob_drain_period;
+  bit knob_check_gaps;
+  int knob_arm_at;  // issued operations before the breakpoints below are armed
+  logic [BREAKPOINTS-1:0] arm_valid;
+  logic [BREAKPOINTS-1:0][ROW_BITS-1:0] arm_row;
+  logic [BREAKPOINTS-1:0][ROW_BITS-1:0] arm_mask;
+  logic [BREAKPOINTS-1:0] arm_data;
+  data_word_t bp_value[BREAKPOINTS];
+  data_word_t bp_mask[BREAKPOINTS];
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= 8) begin
+      $display("ERROR %m [%0s] cycle %0d: %0s", test_name, cycle, message);
+    end
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // POWER GRANT MODEL
+  bit     grant_given;
+  int     grant_wait;
+  longint grant_cycle;
+
+  always @(posedge clk) begin
+    ctrl.grant <= 1'b0;
+    if (rst || !ctrl.power_request) begin
+      grant_given <= 1'b0;
+      grant_wait  <= 0;
+    end else if (!grant_given && !knob_hold_grant) begin
+      if (grant_wait >= knob_grant_delay) begin
+        ctrl.grant  <= 1'b1;
+        grant_given <= 1'b1;
+      end else begin
+        grant_wait <= grant_wait + 1;
+      end
+    end
+  end
+
+  // FAIL CAPTURE MODEL
+  // Diagnosis slots are reserved at issue, held by fail records and freed by passes and drains
+  int     reserved_outstanding;
+  int     records;
+  longint release_due          [$];
+  int     drain_timer;
+
+  always @(posedge clk) begin
+    int results;
+    int fails;
+    int passes;
+    int free;
+    bit fail;
+    logic [BREAKPOINTS-1:0] data_hit;
+    fail_fb.halt <= 1'b0;
+    if (rst) begin
+      reserved_outstanding = 0;
+      records = 0;
+      release_due.delete();
+      drain_timer = 0;
+      fail_fb.free_slots <= 4'd8;
+      fail_fb.halt_cause <= STOP_NONE;
+    end else begin
+      results = 0;
+      fails   = 0;
+      if (cmp.valid) begin
+        fail = cmp.main_fail || (cmp.spare_valid && cmp.spare_fail);
+        results = cmp.spare_valid ? 2 : 1;
+        fails = int'(cmp.main_fail) + int'(cmp.spare_valid && cmp.spare_fail);
+        for (int i = 0; i < BREAKPOINTS; i++) begin
+          data_hit[i] = cmp.bp_pending[i] && (((cmp.read_data ^ bp_value[i]) & bp_mask[i]) == '0);
+        end
+        if (knob_stop_on_fail && fail) begin
+          fail_fb.halt <= 1'b1;
+          fail_fb.halt_cause <= STOP_FAIL;
+        end else if (data_hit != '0) begin
+          fail_fb.halt <= 1'b1;
+          fail_fb.halt_cause <= data_hit[0] ? STOP_BREAKPOINT0 : STOP_BREAKPOINT1;
+        end
+      end
+      if (knob_diagnosis) begin
+        if (results > reserved_outstanding) begin
+          error($sformatf(
+                "compare result without a reserved slot (%0d results, %0d reserved)",
+                results,
+                reserved_outstanding
+                ));
+        end
+        reserved_outstanding = reserved_outstanding + int'(fail_fb.reserve) - results;
+        passes = results - fails;
+        records = records + fails;
+        for (int i = 0; i < passes; i++) release_due.push_back(cycle + knob_release_delay);
+        while (release_due.size() > 0 && release_due[0] <= cycle) void'(release_due.pop_front());
+        if (records > 0) begin
+          if (drain_timer >= knob_drain_period) begin
+            records--;
+            drain_timer = 0;
+          end else begin
+            drain_timer++;
+          end
+        end
+        free = FAIL_FIFO_DEPTH - reserved_outstanding - records - release_due.size();
+        if (free < 0) error("fail FIFO overrun in diagnosis mode");
+        fail_fb.free_slots <= (free < 0) ? 4'd0 : 4'(free);
+      end else begin
+        // Production runs must not look at the slots, so the model offers none
+        reserved_outstanding = 0;
+        records = 0;
+        fail_fb.free_slots <= 4'd0;
+      end
+    end
+  end
+
+  // ISSUE MONITOR
+  int                       issue_index;  // next entry never issued
+  int                       issued_ops;
+  longint                   first_issue_cycle;
+  longint                   last_issue_cycle;
+  logic   [BREAKPOINTS-1:0] bp_expected                             [$];
+
+  function automatic logic [BREAKPOINTS-1:0] row_matches(int row);
+    logic [BREAKPOINTS-1:0] match;
+    for (int i = 0; i < BREAKPOINTS; i++) begin
+      match[i] = ctrl.bp_valid[i] &&
+          (((ROW_BITS'(row) ^ ctrl.bp_row[i]) & ctrl.bp_row_mask[i]) == '0);
+    end
+    return match;
+  endfunction
+
+  always @(posedge clk) begin
+    int gap;
+    entry_t entry;
+    logic [BREAKPOINTS-1:0] match;
+    if (!rst && test.valid) begin
+      gap = 1;
+      while (issue_index < reference.entries.size() && reference.entries[issue_index].pause) begin
+        gap += (reference.entries[issue_index].pause_length == 0) ? 1 :
+            reference.entries[issue_index].pause_length;
+        issue_index++;
+      end
+      if (issue_index >= reference.entries.size()) begin
+        error("operation issued after the last one");
+      end else begin
+        entry = reference.entries[issue_index];
+        if (int'(test.element) != entry.element || int'(test.op) != entry.op ||
+            int'(test.row) != entry.row || int'(test.kind) != entry.kind ||
+            test.polarity != entry.polarity || test.last != entry.last) begin
+          error($sformatf(
+                "issue %0d: got %0s, expected %0s",
+                issued_ops,
+                op_text(
+                    int'(test.element),
+                    int'(test.op),
+                    int'(test.row),
+                    int'(test.kind),
+                    test.polarity,
+                    test.last
+                ),
+                op_text(
+                    entry.element, entry.op, entry.row, entry.kind, entry.polarity, entry.last
+                )
+                ));
+        end
+        if (knob_check_gaps && issued_ops > 0 && cycle - last_issue_cycle != longint'(gap)) begin
+          error($sformatf(
+                "issue %0d came %0d cycles after the previous one, expected %0d",
+                issued_ops,
+                cycle - last_issue_cycle,
+                gap
+                ));
+        end
+        match = row_matches(entry.row);
+        if (test.bp_pending != (match & ctrl.bp_data)) begin
+          error($sformatf(
+                "issue %0d: bp_pending %b, expected %b",
+                issued_ops,
+                test.bp_pending,
+                match & ctrl.bp_data
+                ));
+        end
+        if (entry.kind != int'(OP_KIND_WRITE)) bp_expected.push_back(match & ctrl.bp_data);
+        if (issued_ops == 0) first_issue_cycle = cycle;
+        last_issue_cycle = cycle;
+        issued_ops++;
+        issue_index++;
+      end
+    end
+  end
+
+  // COMPARE MONITOR
+  int result_index;
+
+  function automatic string op_text(int element, int op, int row, int kind, bit polarity, bit last);
+    return $sformatf("e%0d o%0d row %0d kind %0d p%0d last %0d", element, op, row, kind, polarity,
+                     last);
+  endfunction
+
+  function automatic string result_text(result_t result);
+    return $sformatf(
+        "e%0d o%0d row %0d hit %0d last %0d fail %0d/%0d syndrome %h/%h data %h",
+        result.element,
+        result.op,
+        result.row,
+        result.spare_hit,
+        result.last,
+        result.main_fail,
+        result.spare_fail,
+        result.main_syndrome,
+        result.spare_syndrome,
+        result.read_data
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    result_t expected;
+    result_t observed;
+    logic [BREAKPOINTS-1:0] bp;
+    if (!rst && cmp.valid) begin
+      observed = '{
+          element: int'(cmp.element),
+          op: int'(cmp.op),
+          row: int'(cmp.row),
+          spare_hit: cmp.spare_hit,
+          last: cmp.last,
+          main_fail: cmp.main_fail,
+          main_syndrome: cmp.main_syndrome,
+          spare_valid: cmp.spare_valid,
+          spare_fail: cmp.spare_fail,
+          spare_syndrome: cmp.spare_syndrome,
+          read_data: cmp.read_data
+      };
+      if (result_index >= reference.results.size()) begin
+        error("compare result after the last read");
+      end else begin
+        expected = reference.results[result_index];
+        if (observed != expected) begin
+          error($sformatf(
+                "result %0d: got %0s, expected %0s",
+                result_index,
+                result_text(
+                    observed
+                ),
+                result_text(
+                    expected
+                )
+                ));
+        end
+        if (bp_expected.size() == 0) begin
+          error("compare result without an issued read");
+        end else begin
+          bp = bp_expected.pop_front();
+          if (cmp.bp_pending != bp) error("bp_pending changed on its way to the compare");
+        end
+      end
+      result_index++;
+    end
+  end
+
+  // STATE MONITOR AND STOP CAUSE TRACKER
+  longint      start_cycle;
+  bit          request_at_start;
+  longint      done_cycle;
+  bit          done_seen;
+  stop_cause_e expected_cause;
+  bit          cause_locked;
+  bit          address_locked;  // an address hit may still give way to a fail
+  bit          address_stopped;
+  bit          request_in_running;
+  int          hit_index;
+  int          stop_count;
+
+  always @(posedge clk) begin
+    array_state_e state;
+    logic [BREAKPOINTS-1:0] hit;
+    state = ctrl.state;
+    if (rst) begin
+      done_seen = 1'b0;
+    end else begin
+      if (ctrl.grant) grant_cycle = cycle;
+      if (ctrl.start && (state == ARRAY_IDLE || state == ARRAY_DONE)) begin
+        start_cycle = cycle;
+        request_at_start = ctrl.power_request;
+        done_seen = 1'b0;
+        cause_locked = 1'b0;
+        address_locked = 1'b0;
+        address_stopped = 1'b0;
+        request_in_running = 1'b0;
+      end else if (ctrl.resume && state == ARRAY_STOPPED) begin
+        cause_locked = 1'b0;
+        address_locked = 1'b0;
+        address_stopped = 1'b0;
+        request_in_running = 1'b0;
+      end else begin
+        if (!cause_locked && (state == ARRAY_RUNNING || state == ARRAY_WAITING) &&
+            (ctrl.stop || fail_fb.halt)) begin
+          cause_locked = 1'b1;
+          expected_cause = fail_fb.halt ? fail_fb.halt_cause : STOP_COMMAND;
+          request_in_running = state == ARRAY_RUNNING;
+        end else if (!cause_locked && state == ARRAY_RUNNING && test.valid) begin
+          hit = row_matches(int'(test.row)) & ~ctrl.bp_data;
+          if (hit != '0) begin
+            cause_locked = 1'b1;
+            expected_cause = hit[0] ? STOP_BREAKPOINT0 : STOP_BREAKPOINT1;
+            hit_index = hit[0] ? 0 : 1;
+            address_locked = 1'b1;
+            address_stopped = 1'b1;
+          end
+        end
+        if (address_locked && fail_fb.halt && fail_fb.halt_cause == STOP_FAIL) begin
+          expected_cause = STOP_FAIL;
+          address_locked = 1'b0;
+        end
+      end
+      if (state == ARRAY_DONE && !done_seen) begin
+        done_seen  = 1'b1;
+        done_cycle = cycle;
+      end
+    end
+  end
+
+  // DRIVER HELPERS
+  task automatic idle_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic pulse(ref logic signal);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  task automatic clear_bench_inputs();
+    ctrl.start = 1'b0;
+    ctrl.stop = 1'b0;
+    ctrl.resume = 1'b0;
+    ctrl.clear = 1'b0;
+    ctrl.flags = '0;
+    ctrl.background_word = '0;
+    ctrl.elements = '0;
+    ctrl.element_count = '0;
+    ctrl.stride_log2 = '0;
+    ctrl.bp_valid = '0;
+    ctrl.bp_row = '0;
+    ctrl.bp_row_mask = '0;
+    ctrl.bp_data = '0;
+    wrap_ctrl.repair_write = 1'b0;
+    wrap_ctrl.repair_value = '0;
+    chain_shift = 1'b0;
+    chain_update = 1'b0;
+    chain_capture = 1'b0;
+    chain_in = 1'b0;
+    func_read = 1'b0;
+    func_read_addr = '0;
+    func_write = 1'b0;
+    func_write_addr = '0;
+    func_write_data = '0;
+  endtask
+
+  task automatic reset_design();
+    rst = 1'b1;
+    clear_bench_inputs();
+    idle_cycles(3);
+    rst = 1'b0;
+    repair_now = '0;
+  endtask
+
+  task automatic set_repair(repair_t value);
+    wrap_ctrl.repair_value = value;
+    pulse(wrap_ctrl.repair_write);
+    repair_now = value;
+    if (wrap_ctrl.repair_active != value) error("repair register did not take the written value");
+  endtask
+
+  function automatic repair_t random_repair();
+    repair_t value;
+    value = '0;
+    value.row0.valid = random.chance(70);
+    value.row0.row = ROW_BITS'(random.range(0, DEPTH - 1));
+    value.row1.valid = random.chance(70);
+    value.row1.row = random.chance(20) ? value.row0.row : ROW_BITS'(random.range(0, DEPTH - 1));
+    value.col0.valid = random.chance(70);
+    value.col0.col = COL_BITS'(random.range(0, WIDTH - 1));
+    value.col1.valid = random.chance(70);
+    value.col1.col = random.chance(20) ? value.col0.col : COL_BITS'(random.range(0, WIDTH - 1));
+    return value;
+  endfunction
+
+  task automatic clear_faults();
+    main_faults.clear();
+    spare_faults.clear();
+  endtask
+
+  task automatic random_faults(int count);
+    for (int i = 0; i < count; i++) begin
+      if (random.chance(25)) begin
+        spare_faults.add(random.range(0, 1), random.range(0, PHYS_BITS - 1), random.chance(50));
+      end else begin
+        main_faults.add(random.range(0, DEPTH - 1), random.range(0, PHYS_BITS - 1), random.chance(50
+                        ));
+      end
+    end
+  endtask
+
+  function automatic void set_knobs_default();
+    knob_raw = 1'b0;
+    knob_diagnosis = 1'b0;
+    knob_stop_on_fail = 1'b0;
+    knob_background = BG_SOLID;
+    knob_word = '0;
+    knob_grant_delay = 6;
+    knob_hold_grant = 1'b0;
+    knob_release_delay = 0;
+    knob_drain_period = 0;
+    knob_check_gaps = 1'b1;
+    knob_arm_at = -1;
+    arm_valid = '0;
+    arm_row = '0;
+    arm_mask = '0;
+    arm_data = '0;
+    stride = 0;
+    for (int i = 0; i < BREAKPOINTS; i++) begin
+      bp_value[i] = '0;
+      bp_mask[i]  = '0;
+    end
+  endfunction
+
+  // ALGORITHMS
+  function automatic void march_c_minus();
+    int kinds[8];
+    bit polarities[8];
+    algorithm.delete();
+    kinds = '{default: int'(OP_KIND_WRITE)};
+    polarities = '{default: 1'b0};
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    kinds[0] = int'(OP_KIND_READ);
+    kinds[1] = int'(OP_KIND_WRITE);
+    polarities[0] = 1'b0;
+    polarities[1] = 1'b1;
+    algorithm.push_back(march_element(ORDER_UP, 2, kinds, polarities));
+    polarities[0] = 1'b1;
+    polarities[1] = 1'b0;
+    algorithm.push_back(march_element(ORDER_UP, 2, kinds, polarities));
+    polarities[0] = 1'b0;
+    polarities[1] = 1'b1;
+    algorithm.push_back(march_element(ORDER_DOWN, 2, kinds, polarities));
+    polarities[0] = 1'b1;
+    polarities[1] = 1'b0;
+    algorithm.push_back(march_element(ORDER_DOWN, 2, kinds, polarities));
+    kinds[0] = int'(OP_KIND_READ);
+    polarities[0] = 1'b0;
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    stride = 0;
+  endfunction
+
+  // The first operation writes, so no read sees a cell this run has not written
+  function automatic void random_algorithm(bit allow_pauses);
+    int kinds[8];
+    bit polarities[8];
+    int count;
+    int ops;
+    bit previous_pause;
+    int max_elements;
+    int max_ops;
+    max_elements = BIG ? 4 : 10;
+    max_ops = BIG ? 3 : 8;
+    algorithm.delete();
+    count = random.range(2, max_elements);
+    previous_pause = 1'b0;
+    for (int e = 0; e < count; e++) begin
+      if (e > 0 && allow_pauses && !previous_pause && random.chance(20)) begin
+        algorithm.push_back(pause_element(random.chance(15) ? 0 : random.range(1, 40)));
+        previous_pause = 1'b1;
+        continue;
+      end
+      previous_pause = 1'b0;
+      ops = random.range(1, max_ops);
+      for (int o = 0; o < 8; o++) begin
+        unique case (random.range(
+            0, TWO_PORT ? 2 : 1
+        ))
+          0: kinds[o] = int'(OP_KIND_READ);
+          1: kinds[o] = int'(OP_KIND_WRITE);
+          default: kinds[o] = int'(OP_KIND_RDW);
+        endcase
+        polarities[o] = random.chance(50);
+      end
+      if (e == 0) kinds[0] = int'(OP_KIND_WRITE);
+      algorithm.push_back(march_element(addr_order_e'(random.range(0, 3)), ops, kinds, polarities));
+    end
+    stride = random.range(0, ADDR_BITS - 1);
+  endfunction
+
+  // RUN ONE ALGORITHM
+  // Starts the array, injects the planned stops, checks each stop point and cause, waits for DONE
+  task automatic run_algorithm(int planned_stops, bit check_budget);
+    longint deadline;
+    longint next_stop;
+    int stops_left;
+    int budget;
+    int slowdown;
+    int pauses;
+    int expected_index;
+    entry_t entry;
+    bit any_fail;
+    array_state_e state;
+
+    // Microcode and settings
+    ctrl.elements = '0;
+    foreach (algorithm[e]) ctrl.elements[e] = algorithm[e];
+    ctrl.element_count = 5'(algorithm.size());
+    ctrl.stride_log2 = STRIDE_BITS'(stride);
+    ctrl.flags = '0;
+    ctrl.flags.raw_view = knob_raw;
+    ctrl.flags.diagnosis = knob_diagnosis;
+    ctrl.flags.stop_on_fail = knob_stop_on_fail;
+    ctrl.flags.background = knob_background;
+    ctrl.background_word = knob_word;
+
+    // Reference stream
+    reference.repair = repair_now;
+    reference.build(algorithm, stride);
+    reference.run(knob_raw, knob_background, knob_word);
+    any_fail = 1'b0;
+    foreach (reference.results[i]) begin
+      if (reference.results[i].main_fail || reference.results[i].spare_fail) any_fail = 1'b1;
+    end
+    pauses = 0;
+    foreach (reference.entries[i]) pauses += reference.entries[i].pause_length + 1;
+
+    // Fail records hold diagnosis slots, so only a run without fails keeps its full rate
+    if (knob_diagnosis && any_fail) knob_check_gaps = 1'b0;
+
+    issue_index  = 0;
+    issued_ops   = 0;
+    result_index = 0;
+    bp_expected.delete();
+    stop_count = 0;
+
+    slowdown = knob_diagnosis ? 2 + knob_release_delay + knob_drain_period : 1;
+    budget = reference.op_count * slowdown + pauses + 4000 + planned_stops * 400;
+    deadline = cycle + 2 * longint'(budget);
+    stops_left = planned_stops;
+    next_stop = cycle + longint'(random.range(1, (reference.op_count / (planned_stops + 1)) + 8));
+
+    pulse(ctrl.start);
+    forever begin
+      @(negedge clk);
+      state = ctrl.state;
+      if (cycle > deadline) begin
+        error($sformatf("watchdog: state %s after %0d cycles", state.name(), budget));
+        return;
+      end
+      if (knob_arm_at >= 0 && issued_ops >= knob_arm_at) begin
+        ctrl.bp_valid = arm_valid;
+        ctrl.bp_row = arm_row;
+        ctrl.bp_row_mask = arm_mask;
+        ctrl.bp_data = arm_data;
+        knob_arm_at = -1;
+      end
+      if (state == ARRAY_DONE) break;
+      if (!ctrl.power_request) error("power request low while started");
+
+      if (state == ARRAY_STOPPED) begin
+        // Late fails may still change the cause, so look a few cycles later
+        idle_cycles(4);
+        stop_count++;
+        expected_index = issue_index;
+        if (request_in_running && !address_stopped && expected_index < reference.entries.size() &&
+            reference.entries[expected_index].pause) begin
+          expected_index++;
+        end
+        if (expected_index >= reference.entries.size()) begin
+          error("array stopped with no operation left");
+        end else begin
+          entry = reference.entries[expected_index];
+          if (int'(ctrl.stop_element) != entry.element ||
+              int'(ctrl.stop_op) != (entry.pause ? 0 : entry.op) ||
+              int'(ctrl.stop_row) != (entry.pause ? 0 : entry.row)) begin
+            error($sformatf(
+                  "stop point e%0d o%0d row %0d, expected e%0d o%0d row %0d",
+                  ctrl.stop_element,
+                  ctrl.stop_op,
+                  ctrl.stop_row,
+                  entry.element,
+                  entry.pause ? 0 : entry.op,
+                  entry.pause ? 0 : entry.row
+                  ));
+          end
+        end
+        if (!cause_locked) error("array stopped without a stop request");
+        else if (ctrl.stop_cause != expected_cause) begin
+          error($sformatf(
+                "stop cause %s, expected %s", ctrl.stop_cause.name(), expected_cause.name()));
+        end
+        if (!test_active || !ctrl.power_request) error("stopped array released the RAM or power");
+
+        // Breakpoints that fired are disarmed so the run can finish
+        if (address_stopped) ctrl.bp_valid[hit_index] = 1'b0;
+        else if (expected_cause == STOP_BREAKPOINT0) ctrl.bp_valid[0] = 1'b0;
+        else if (expected_cause == STOP_BREAKPOINT1) ctrl.bp_valid[1] = 1'b0;
+        idle_cycles(random.range(0, 20));
+        pulse(ctrl.resume);
+        continue;
+      end
+
+      if (stops_left > 0 && cycle >= next_stop &&
+          (state == ARRAY_RUNNING || state == ARRAY_WAITING)) begin
+        pulse(ctrl.stop);
+        stops_left--;
+        next_stop = cycle +
+            longint'(random.range(1, (reference.op_count / (planned_stops + 1)) + 8));
+      end
+    end
+
+    // Finished run
+    idle_cycles(4);
+    if (issued_ops != reference.op_count) begin
+      error($sformatf("DONE after %0d of %0d operations", issued_ops, reference.op_count));
+    end
+    if (result_index != reference.results.size()) begin
+      error($sformatf(
+            "DONE after %0d of %0d compare results", result_index, reference.results.size()));
+    end
+    if (ctrl.power_request || test_active) error("power request or test_active high at DONE");
+    if (ctrl.stop_cause != (cause_locked ? expected_cause : STOP_NONE)) begin
+      error($sformatf(
+            "stop cause %s at DONE, expected %s",
+            ctrl.stop_cause.name(),
+            cause_locked ? expected_cause.name() : "STOP_NONE"
+            ));
+    end
+    if (ctrl.fail_seen != (knob_stop_on_fail && any_fail)) begin
+      error($sformatf("fail_seen %0d, expected %0d", ctrl.fail_seen, knob_stop_on_fail && any_fail
+            ));
+    end
+
+    if (check_budget) begin
+      if (!request_at_start) error("power request did not rise with the start pulse");
+      if (first_issue_cycle - grant_cycle != 1) begin
+        error($sformatf("grant to first issue %0d cycles", first_issue_cycle - grant_cycle));
+      end
+      if (last_issue_cycle - first_issue_cycle != longint'(reference.op_count - 1)) begin
+        error($sformatf(
+              "%0d operations took %0d cycles",
+              reference.op_count,
+              last_issue_cycle - first_issue_cycle + 1
+              ));
+      end
+      if (done_cycle - last_issue_cycle != longint'(LATENCY + 3)) begin
+        error($sformatf(
+              "last issue to DONE %0d cycles, expected %0d",
+              done_cycle - last_issue_cycle,
+              LATENCY + 3
+              ));
+      end
+      if (ctrl.run_cycles != 32'(reference.op_count + LATENCY + 2)) begin
+        error($sformatf(
+              "run_cycles %0d, expected %0d", ctrl.run_cycles, reference.op_count + LATENCY + 2));
+      end
+      $display("BUDGET depth %0d width %0d latency %0d %0s view: %0s", DEPTH, WIDTH, LATENCY,
+               knob_raw ? "raw" : "repaired",
+               $sformatf(
+                   "start to request 0, grant to first issue %0d, last issue to DONE %0d, %0s",
+                   first_issue_cycle - grant_cycle, done_cycle - last_issue_cycle,
+                   $sformatf("grant to DONE %0d = %0dN + %0d", done_cycle - grant_cycle,
+                             reference.op_count / DEPTH,
+                             done_cycle - grant_cycle - reference.op_count)));
+    end
+  endtask
+
+  // TEST BOOKKEEPING
+  task automatic begin_test(string name);
+    test_name = name;
+    errors = 0;
+    set_knobs_default();
+    clear_faults();
+    ctrl.bp_valid = '0;
+    ctrl.bp_data  = '0;
+  endtask
+
+  task automatic end_test();
+    // Return to IDLE for the next test
+    if (ctrl.state == ARRAY_DONE || ctrl.state == ARRAY_STOPPED) pulse(ctrl.clear);
+    idle_cycles(2);
+    if (ctrl.state != ARRAY_IDLE) begin
+      error("array not idle after the test, resetting it");
+      reset_design();
+    end
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %0s %0s", label(), test_name);
+    end else begin
+      failed++;
+      $display("FAIL %0s %0s (%0d errors)", label(), test_name, errors);
+    end
+  endtask
+
+  function automatic string label();
+    return $sformatf("%0s-%0d-%0d-L%0d", TWO_PORT ? "1r1w" : "1p", DEPTH, WIDTH, LATENCY);
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic test_chain();
+    repair_t value;
+    repair_t shifted;
+    begin_test("chain_and_repair_write");
+    value = random_repair();
+    for (int i = REPAIR_BITS - 1; i >= 0; i--) begin
+      chain_in = value[i];
+      pulse(chain_shift);
+    end
+    pulse(chain_update);
+    if (wrap_ctrl.repair_active != value) error("chain update did not load the shifted value");
+    pulse(chain_capture);
+    shifted = '0;
+    for (int i = REPAIR_BITS - 1; i >= 0; i--) begin
+      shifted[i] = chain_out;
+      chain_in   = 1'b0;
+      pulse(chain_shift);
+    end
+    if (shifted != value) error($sformatf("captured %h, shifted out %h", value, shifted));
+    if (chain_out != 1'b0) error("chain did not take the new serial input");
+    value = random_repair();
+    set_repair(value);
+    set_repair('0);
+    end_test();
+  endtask
+
+  // Functional reads issued every cycle, each checked after the read latency, from the queues below
+  int         read_rows    [$];
+  data_word_t read_expected[$];
+
+  task automatic functional_read_all();
+    data_word_t due[$];
+    int due_rows[$];
+    int count;
+    count = read_rows.size();
+    for (int i = 0; i < count + LATENCY - 1; i++) begin
+      if (i < count) begin
+        func_read = 1'b1;
+        func_read_addr = ROW_BITS'(read_rows[i]);
+        due.push_back(read_expected[i]);
+        due_rows.push_back(read_rows[i]);
+      end else begin
+        func_read = 1'b0;
+      end
+      @(negedge clk);
+      if (i + 1 >= LATENCY) begin
+        if (func_read_data != due[0]) begin
+          error(
+              $sformatf(
+              "functional read of row %0d: got %h, expected %h", due_rows[0], func_read_data, due[0]
+              ));
+        end
+        void'(due.pop_front());
+        void'(due_rows.pop_front());
+      end
+    end
+    func_read = 1'b0;
+    read_rows.delete();
+    read_expected.delete();
+  endtask
+
+  function automatic void expect_read(int row);
+    bit from_spare;
+    read_rows.push_back(row);
+    read_expected.push_back(reference.logical_read(row, from_spare));
+  endfunction
+
+  task automatic test_functional();
+    data_word_t data;
+    data_word_t old_data;
+    data_word_t held;
+    bit from_spare;
+    int row;
+    int other;
+    begin_test("functional_repair");
+    set_repair(random_repair());
+    reference.repair = repair_now;
+    random_faults(6);
+
+    // Every row written, upper address and data bits set to show they are ignored
+    for (int r = 0; r < DEPTH; r++) begin
+      data = data_word_t'(random.word(MAX_DATA_BITS));
+      func_write = 1'b1;
+      func_write_addr = ROW_BITS'(r) | (ADDR_BITS < ROW_BITS ? ROW_BITS'(1) << ADDR_BITS : '0);
+      func_write_data = data;
+      reference.logical_write(r, data & ((data_word_t'(1) << WIDTH) - 1));
+      @(negedge clk);
+    end
+    func_write = 1'b0;
+    for (int r = 0; r < DEPTH; r++) expect_read(random.range(0, DEPTH - 1));
+    functional_read_all();
+
+    // Read and write meeting in one cycle
+    row = random.range(0, DEPTH - 1);
+    other = (row + 1) % DEPTH;
+    old_data = reference.logical_read(row, from_spare);
+    held = reference.logical_read(other, from_spare);
+    expect_read(other);
+    functional_read_all();
+    idle_cycles(2);
+    data = data_word_t'(random.word(WIDTH));
+    func_read = 1'b1;
+    func_read_addr = ROW_BITS'(row);
+    func_write = 1'b1;
+    func_write_addr = ROW_BITS'(row);
+    func_write_data = data;
+    @(negedge clk);
+    func_read  = 1'b0;
+    func_write = 1'b0;
+    reference.logical_write(row, data);
+    idle_cycles(LATENCY);
+    if (TWO_PORT) begin
+      // The read of the row being written returns the old data
+      if (func_read_data != old_data) begin
+        error($sformatf("read during write: got %h, expected old %h", func_read_data, old_data));
+      end
+    end else begin
+      // A single port takes the write and drops the read, so the last read data stays
+      if (func_read_data != held) error("single-port read was not dropped for the write");
+    end
+    expect_read(row);
+    functional_read_all();
+    end_test();
+  endtask
+
+  task automatic test_isolation();
+    data_word_t data;
+    int rows[8];
+    begin_test("functional_isolation");
+    set_repair('0);
+    reference.repair = '0;
+    for (int i = 0; i < 8; i++) begin
+      rows[i] = random.range(0, DEPTH - 1);
+      data = data_word_t'(random.word(WIDTH));
+      func_write = 1'b1;
+      func_write_addr = ROW_BITS'(rows[i]);
+      func_write_data = data;
+      reference.logical_write(rows[i], data);
+      @(negedge clk);
+    end
+    func_write = 1'b0;
+
+    // A pause-only algorithm holds the array while the tile keeps writing and reading
+    algorithm.delete();
+    algorithm.push_back(pause_element(300));
+    ctrl.elements = '0;
+    ctrl.elements[0] = algorithm[0];
+    ctrl.element_count = 5'd1;
+    ctrl.flags = '0;
+    pulse(ctrl.start);
+    idle_cycles(2);
+    for (int i = 0; i < 100; i++) begin
+      func_write = 1'b1;
+      func_write_addr = ROW_BITS'(rows[i%8]);
+      func_write_data = '1;
+      func_read = 1'b1;
+      func_read_addr = ROW_BITS'(rows[(i+3)%8]);
+      @(negedge clk);
+      if (!test_active) error("test_active low during the test");
+      if (func_read_data != '0) error("functional read data while the test is active");
+    end
+    func_write = 1'b0;
+    func_read  = 1'b0;
+    while (ctrl.state != ARRAY_DONE && cycle < start_cycle + 2000) @(negedge clk);
+    if (ctrl.state != ARRAY_DONE) error("pause-only run never finished");
+    if (test_active) error("test_active high after DONE");
+    for (int i = 0; i < 8; i++) expect_read(rows[i]);
+    functional_read_all();
+    end_test();
+  endtask
+
+  // MARCH TESTS
+  task automatic test_march_budget(bit raw, bit diagnosis);
+    begin_test($sformatf(
+               "march_c_budget_%0s%0s", raw ? "raw" : "repaired", diagnosis ? "_diagnosis" : ""));
+    march_c_minus();
+    if (!raw) set_repair(random_repair());
+    knob_raw = raw;
+    knob_diagnosis = diagnosis;
+    knob_background = raw ? BG_SOLID : BG_CHECKERBOARD;
+    run_algorithm(0, 1'b1);
+    end_test();
+  endtask
+
+  task automatic test_march_faults_raw();
+    begin_test("march_c_faults_raw_diagnosis");
+    march_c_minus();
+    knob_raw = 1'b1;
+    knob_diagnosis = 1'b1;
+    knob_background = BG_ROW_STRIPE;
+    knob_drain_period = 3;
+    knob_check_gaps = 1'b0;
+    main_faults.add(random.range(2, DEPTH - 1), random.range(0, WIDTH - 1), 1'b1);
+    main_faults.add(random.range(0, DEPTH - 1), WIDTH, 1'b0);
+    main_faults.add(1, WIDTH + 1, 1'b1);
+    spare_faults.add(0, random.range(0, PHYS_BITS - 1), 1'b0);
+    run_algorithm(0, 1'b0);
+    end_test();
+  endtask
+
+  // Each fault sits under a spare, so the repaired view reads clean data
+  task automatic test_march_repaired_covered();
+    repair_t value;
+    int bad_row;
+    int bad_column;
+    int column_row;
+    begin_test("march_c_repaired_covered");
+    march_c_minus();
+    bad_row = random.range(0, DEPTH - 1);
+    bad_column = random.range(0, WIDTH - 1);
+    column_row = (bad_row + DEPTH / 2) % DEPTH;
+    main_faults.add(bad_row, random.range(0, PHYS_BITS - 1), 1'b1);
+    main_faults.add(random.range(0, DEPTH - 1), bad_column, 1'b0);
+    main_faults.add(column_row, WIDTH, 1'b1);
+    value = '0;
+    value.row0 = '{valid: 1'b1, row: ROW_BITS'(bad_row)};
+    value.row1 = '{valid: 1'b1, row: ROW_BITS'(column_row)};
+    value.col0 = '{valid: 1'b1, col: COL_BITS'(bad_column)};
+    set_repair(value);
+    knob_background = BG_WORD;
+    knob_word = 32'hA5C3_0F96;
+    run_algorithm(0, 1'b0);
+    foreach (reference.results[i]) begin
+      if (reference.results[i].main_fail) error("reference expects a fail under full repair");
+    end
+    end_test();
+  endtask
+
+  // Both spares of each kind name one line and only the losing spare is faulty, so the repaired
+  // view reads clean data only when spare row 0 and spare column 0 win
+  task automatic test_spare_priority();
+    repair_t value;
+    int row;
+    int column;
+    begin_test("spare_priority");
+    march_c_minus();
+    row = random.range(0, DEPTH - 1);
+    column = random.range(0, WIDTH - 1);
+    spare_faults.add(1, random.range(0, PHYS_BITS - 1), 1'b1);
+    spare_faults.add(1, WIDTH, 1'b0);
+    main_faults.add(random.range(0, DEPTH - 1), WIDTH + 1, 1'b1);
+    main_faults.add(random.range(0, DEPTH - 1), WIDTH + 1, 1'b0);
+    value = '0;
+    value.row0 = '{valid: 1'b1, row: ROW_BITS'(row)};
+    value.row1 = '{valid: 1'b1, row: ROW_BITS'(row)};
+    value.col0 = '{valid: 1'b1, col: COL_BITS'(column)};
+    value.col1 = '{valid: 1'b1, col: COL_BITS'(column)};
+    set_repair(value);
+    knob_background = BG_CHECKERBOARD;
+    run_algorithm(0, 1'b0);
+    foreach (reference.results[i]) begin
+      if (reference.results[i].main_fail) error("reference expects a fail with spare 0 winning");
+    end
+    end_test();
+  endtask
+
+  task automatic test_stop_on_fail();
+    begin_test("stop_on_fail_resume");
+    march_c_minus();
+    knob_raw = 1'b1;
+    knob_diagnosis = 1'b1;
+    knob_stop_on_fail = 1'b1;
+    knob_background = BG_COLUMN_STRIPE;
+    knob_check_gaps = 1'b0;
+    random_faults(4);
+    main_faults.add(DEPTH / 2, 0, 1'b1);
+    run_algorithm(0, 1'b0);
+    if (stop_count == 0) error("no stop on fail");
+    end_test();
+  endtask
+
+  task automatic test_address_breakpoints();
+    int row;
+    begin_test("address_breakpoints");
+    march_c_minus();
+    knob_raw = random.chance(50);
+    knob_check_gaps = 1'b0;
+    row = random.range(0, DEPTH - 1);
+    ctrl.bp_valid = 2'b11;
+    ctrl.bp_row[0] = ROW_BITS'(row);
+    ctrl.bp_row_mask[0] = '1;
+    ctrl.bp_row[1] = ROW_BITS'(random.range(0, DEPTH - 1));
+    ctrl.bp_row_mask[1] = ROW_BITS'(DEPTH - 1) & ~ROW_BITS'(3);
+    ctrl.bp_data = '0;
+    run_algorithm(0, 1'b0);
+    if (stop_count < 2) error($sformatf("%0d breakpoint stops, expected 2", stop_count));
+    end_test();
+  endtask
+
+  task automatic test_data_breakpoint();
+    int row;
+    begin_test("data_breakpoint");
+    march_c_minus();
+    knob_check_gaps = 1'b0;
+    knob_background = BG_SOLID;
+    row = random.range(0, DEPTH - 1);
+    ctrl.bp_valid = 2'b10;
+    ctrl.bp_row[1] = ROW_BITS'(row);
+    ctrl.bp_row_mask[1] = '1;
+    ctrl.bp_data = 2'b10;
+    bp_value[1] = '1;
+    bp_mask[1] = (data_word_t'(1) << WIDTH) - 1;
+    run_algorithm(0, 1'b0);
+    if (stop_count < 1) error("data breakpoint never stopped the array");
+    end_test();
+  endtask
+
+  // A spare row takes the logical row, and the breakpoint on that row still fires
+  task automatic test_breakpoint_remapped();
+    repair_t value;
+    int row;
+    begin_test("breakpoint_on_remapped_row");
+    march_c_minus();
+    knob_check_gaps = 1'b0;
+    row = random.range(0, DEPTH - 1);
+    main_faults.add(row, random.range(0, WIDTH - 1), 1'b1);
+    value = '0;
+    value.row1 = '{valid: 1'b1, row: ROW_BITS'(row)};
+    set_repair(value);
+    ctrl.bp_valid = 2'b01;
+    ctrl.bp_row[0] = ROW_BITS'(row);
+    ctrl.bp_row_mask[0] = '1;
+    run_algorithm(0, 1'b0);
+    if (stop_count < 1) error("breakpoint on a remapped row never fired");
+    end_test();
+  endtask
+
+  // The final read fails while an address breakpoint on the same row fires
+  task automatic test_last_address(bit stop_on_fail);
+    begin_test($sformatf("last_address_fail_and_breakpoint%0s", stop_on_fail ? "_stop_on_fail" : ""
+               ));
+    march_c_minus();
+    knob_raw = 1'b1;
+    knob_diagnosis = 1'b1;
+    knob_stop_on_fail = stop_on_fail;
+    knob_check_gaps = 1'b0;
+    main_faults.add(DEPTH - 1, random.range(0, PHYS_BITS - 1), 1'b1);
+    knob_arm_at = MARCH_C_OPS - DEPTH / 2;
+    arm_valid   = 2'b01;
+    arm_row[0]  = ROW_BITS'(DEPTH - 1);
+    arm_mask[0] = '1;
+    run_algorithm(0, 1'b0);
+    if (!cause_locked || !address_stopped) error("breakpoint on the last operation did not fire");
+    if (ctrl.state != ARRAY_DONE) error("array not DONE after its last operation");
+    end_test();
+  endtask
+
+  task automatic test_stop_waiting(bit resume_before_grant);
+    begin_test($sformatf("stop_while_waiting%0s", resume_before_grant ? "_resume_first" : ""));
+    march_c_minus();
+    knob_hold_grant = 1'b1;
+    algorithm[0].order = ORDER_DOWN;
+    ctrl.elements = '0;
+    foreach (algorithm[e]) ctrl.elements[e] = algorithm[e];
+    ctrl.element_count = 5'(algorithm.size());
+    ctrl.flags = '0;
+    reference.repair = repair_now;
+    reference.build(algorithm, 0);
+    reference.run(1'b0, BG_SOLID, '0);
+    issue_index  = 0;
+    issued_ops   = 0;
+    result_index = 0;
+    bp_expected.delete();
+    pulse(ctrl.start);
+    idle_cycles(3);
+    if (ctrl.state != ARRAY_WAITING) error("array not waiting for its grant");
+    pulse(ctrl.stop);
+    idle_cycles(2);
+    if (ctrl.state != ARRAY_STOPPED) error("waiting array did not stop");
+    if (ctrl.stop_cause != STOP_COMMAND) error("stop cause of a waiting array");
+    if (ctrl.stop_element != '0 || ctrl.stop_op != '0 || int'(ctrl.stop_row) != DEPTH - 1) begin
+      error("stop point of a waiting array is not its first operation");
+    end
+    if (!ctrl.power_request) error("waiting array gave up its place in the power queue");
+    if (resume_before_grant) begin
+      pulse(ctrl.resume);
+      idle_cycles(3);
+      if (ctrl.state != ARRAY_WAITING) error("resumed array without a grant is not waiting");
+      knob_hold_grant = 1'b0;
+    end else begin
+      knob_hold_grant = 1'b0;
+      idle_cycles(knob_grant_delay + 4);
+      if (ctrl.state != ARRAY_STOPPED) error("grant moved a stopped array");
+      pulse(ctrl.resume);
+    end
+    while (ctrl.state != ARRAY_DONE && cycle < start_cycle + 4 * MARCH_C_OPS + 1000) @(negedge clk);
+    if (ctrl.state != ARRAY_DONE) error("array never finished");
+    idle_cycles(4);
+    if (issued_ops != reference.op_count || result_index != reference.results.size()) begin
+      error("operations or results missing after stop while waiting");
+    end
+    end_test();
+  endtask
+
+  task automatic test_stop_then_clear();
+    longint stop_deadline;
+    begin_test("stop_then_clear");
+    march_c_minus();
+    ctrl.elements = '0;
+    foreach (algorithm[e]) ctrl.elements[e] = algorithm[e];
+    ctrl.element_count = 5'(algorithm.size());
+    ctrl.flags = '0;
+    reference.repair = repair_now;
+    reference.build(algorithm, 0);
+    reference.run(1'b0, BG_SOLID, '0);
+    issue_index  = 0;
+    issued_ops   = 0;
+    result_index = 0;
+    bp_expected.delete();
+    pulse(ctrl.start);
+    while (issued_ops < DEPTH) @(negedge clk);
+    pulse(ctrl.stop);
+    stop_deadline = cycle + 100;
+    while (ctrl.state != ARRAY_STOPPED && cycle < stop_deadline) @(negedge clk);
+    if (ctrl.state != ARRAY_STOPPED) error("array did not stop");
+    pulse(ctrl.clear);
+    @(negedge clk);
+    if (ctrl.state != ARRAY_IDLE || ctrl.power_request || test_active) begin
+      error("clear did not return the array to IDLE and release power");
+    end
+    end_test();
+  endtask
+
+  task automatic test_pauses();
+    int kinds[8];
+    bit polarities[8];
+    begin_test("pauses_back_to_back");
+    algorithm.delete();
+    kinds = '{default: int'(OP_KIND_WRITE)};
+    polarities = '{default: 1'b1};
+    algorithm.push_back(pause_element(5));
+    algorithm.push_back(march_element(ORDER_COMPLEMENT, 1, kinds, polarities));
+    algorithm.push_back(pause_element(17));
+    algorithm.push_back(pause_element(0));
+    kinds[0] = int'(OP_KIND_READ);
+    algorithm.push_back(march_element(ORDER_STRIDE, 1, kinds, polarities));
+    algorithm.push_back(pause_element(1));
+    algorithm.push_back(march_element(ORDER_DOWN, 1, kinds, polarities));
+    algorithm.push_back(pause_element(9));
+    stride   = ADDR_BITS - 1;
+    knob_raw = 1'b1;
+    run_algorithm(0, 1'b0);
+    end_test();
+  endtask
+
+  // A reset in mid-run, then a run started in the first cycle after the reset
+  task automatic test_reset_mid_run();
+    begin_test("reset_mid_run");
+    march_c_minus();
+    ctrl.elements = '0;
+    foreach (algorithm[e]) ctrl.elements[e] = algorithm[e];
+    ctrl.element_count = 5'(algorithm.size());
+    ctrl.flags = '0;
+    reference.repair = repair_now;
+    reference.build(algorithm, 0);
+    reference.run(1'b0, BG_SOLID, '0);
+    issue_index  = 0;
+    issued_ops   = 0;
+    result_index = 0;
+    bp_expected.delete();
+    pulse(ctrl.start);
+    while (issued_ops < DEPTH + 7) @(negedge clk);
+    rst = 1'b1;
+    @(negedge clk);
+    if (test.busy || cmp.valid || test.valid) error("pipeline active in reset");
+    rst = 1'b0;
+    if (ctrl.state != ARRAY_IDLE || ctrl.power_request || test_active)
+      error("reset did not idle the array");
+    if (wrap_ctrl.repair_active != '0) error("reset did not clear the repair register");
+    repair_now = '0;
+    march_c_minus();
+    knob_raw = 1'b1;
+    run_algorithm(0, 1'b1);
+    end_test();
+  endtask
+
+  task automatic test_random(int index);
+    int stops;
+    begin_test($sformatf("random_%0d", index));
+    random_algorithm(1'b1);
+    knob_raw = random.chance(50);
+    knob_diagnosis = random.chance(50);
+    knob_stop_on_fail = random.chance(30);
+    knob_background = background_e'(random.range(0, 4));
+    knob_word = word_t'(random.next());
+    knob_grant_delay = random.range(0, 12);
+    knob_release_delay = knob_diagnosis && random.chance(30) ? random.range(1, 6) : 0;
+    knob_drain_period = random.range(0, 4);
+    if (!knob_raw) set_repair(random_repair());
+    random_faults(random.range(0, 4));
+    stops = random.range(0, 4);
+    knob_check_gaps = stops == 0 && !knob_stop_on_fail && knob_release_delay == 0;
+    run_algorithm(stops, 1'b0);
+    end_test();
+  endtask
+
+  // TEST PROGRAM
+  initial begin
+    passed = 0;
+    failed = 0;
+    finished = 1'b0;
+    cycle = 0;
+    issue_index = 0;
+    result_index = 0;
+    random = new(SEED);
+    main_faults = fault_lookup($sformatf("%m.wrap.%0s.main_ram", RAM_SCOPE));
+    spare_faults = fault_lookup($sformatf("%m.wrap.%0s.spare_ram", RAM_SCOPE));
+    reference = new(DEPTH, WIDTH, ADDR_BITS, TWO_PORT, main_faults, spare_faults);
+    set_knobs_default();
+    reset_design();
+
+    test_chain();
+    test_functional();
+    test_isolation();
+    test_march_budget(1'b1, 1'b0);
+    test_march_budget(1'b0, 1'b0);
+    test_march_budget(1'b1, 1'b1);
+    test_march_faults_raw();
+    test_march_repaired_covered();
+    test_spare_priority();
+    test_stop_on_fail();
+    test_address_breakpoints();
+    test_data_breakpoint();
+    test_breakpoint_remapped();
+    test_last_address(1'b0);
+    test_last_address(1'b1);
+    test_stop_waiting(1'b0);
+    test_stop_waiting(1'b1);
+    test_stop_then_clear();
+    test_pauses();
+    test_reset_mid_run();
+    for (int i = 0; i < RANDOM_RUNS; i++) test_random(i);
+
+    finished = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,126 @@
+// Two-stage compare of read data with the expected background, results in issue order.
+module tmb_compare
+  import tmb_pkg::*;
+#(
+    parameter int WIDTH     = 16,
+    parameter int ADDR_BITS = 6
+) (
+    input logic clk,
+    input logic rst,
+
+    // RUN SETTINGS
+    input logic        raw_view,
+    input background_e background,
+    input word_t       background_word,
+
+    // READ ALIGNED WITH ITS DATA
+    input logic                     read_valid,
+    input logic                     polarity,     // expected polarity
+    input logic [    ADDR_BITS-1:0] row,
+    input logic [ ELEMENT_BITS-1:0] element,
+    input logic [OP_INDEX_BITS-1:0] op,
+    input logic [  BREAKPOINTS-1:0] bp_pending,
+    input logic                     last,
+    input logic                     spare_hit,
+    input logic                     spare_valid,
+    input logic [        WIDTH+1:0] main_data,
+    input logic [        WIDTH+1:0] spare_data,
+    input logic [        WIDTH-1:0] logical_data,
+
+    output logic           busy,
+           tmb_cmp_if.wrap cmp
+);
+
+  localparam int PHYS_BITS = WIDTH + 2;
+
+  // EXPECTED DATA
+  logic [PHYS_BITS-1:0] expected;
+
+  tmb_background #(
+      .BITS(PHYS_BITS)
+  ) expected_background (
+      .background(background),
+      .background_word(background_word),
+      .row_odd(row[0]),
+      .polarity(polarity),
+      .pattern(expected)
+  );
+
+  // XOR STAGE
+  logic                     xor_valid;
+  logic [    ADDR_BITS-1:0] xor_row;
+  logic [ ELEMENT_BITS-1:0] xor_element;
+  logic [OP_INDEX_BITS-1:0] xor_op;
+  logic [  BREAKPOINTS-1:0] xor_bp_pending;
+  logic                     xor_last;
+  logic                     xor_spare_hit;
+  logic                     xor_spare_valid;
+  logic [    PHYS_BITS-1:0] xor_main;
+  logic [    PHYS_BITS-1:0] xor_spare;
+  logic [        WIDTH-1:0] xor_data;
+  logic [    PHYS_BITS-1:0] compare_word;
+
+  // The repaired view compares the steered logical bits, the raw view every physical column
+  assign compare_word = raw_view ? main_data : {2'b00, logical_data};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      xor_valid <= 1'b0;
+    end else begin
+      xor_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      xor_row         <= row;
+      xor_element     <= element;
+      xor_op          <= op;
+      xor_bp_pending  <= bp_pending;
+      xor_last        <= last;
+      xor_spare_hit   <= spare_hit && !raw_view;
+      xor_spare_valid <= spare_valid && raw_view;
+      xor_main        <= compare_word ^ expected;
+      xor_spare       <= spare_data ^ expected;
+      xor_data        <= raw_view ? main_data[WIDTH-1:0] : logical_data;
+    end
+  end
+
+  // MASK AND REDUCE STAGE
+  logic [PHYS_BITS-1:0] valid_mask;
+  logic [PHYS_BITS-1:0] main_syndrome;
+  logic [PHYS_BITS-1:0] spare_syndrome;
+
+  assign valid_mask     = raw_view ? '1 : {2'b00, {WIDTH{1'b1}}};
+  assign main_syndrome  = xor_main & valid_mask;
+  assign spare_syndrome = xor_spare_valid ? xor_spare : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cmp.valid <= 1'b0;
+    end else begin
+      cmp.valid <= xor_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xor_valid) begin
+      cmp.element        <= xor_element;
+      cmp.op             <= xor_op;
+      cmp.row            <= ROW_BITS'(xor_row);
+      cmp.spare_hit      <= xor_spare_hit;
+      cmp.last           <= xor_last;
+      cmp.bp_pending     <= xor_bp_pending;
+      cmp.main_fail      <= |main_syndrome;
+      cmp.main_syndrome  <= MAX_PHYS_BITS'(main_syndrome);
+      cmp.spare_valid    <= xor_spare_valid;
+      cmp.spare_fail     <= |spare_syndrome;
+      cmp.spare_syndrome <= MAX_PHYS_BITS'(spare_syndrome);
+      cmp.read_data      <= MAX_DATA_BITS'(xor_data);
+    end
+  end
+
+  // The result on the output is complete, so only the XOR stage keeps the wrapper busy
+  assign busy = xor_valid;
+
+endmodule

@@ -1,0 +1,369 @@
+// Memory wrapper of one array with test and functional access, repair and the compare pipeline.
+module tmb_mem_wrap
+  import tmb_pkg::*;
+#(
+    parameter bit TWO_PORT  = 1'b0,
+    parameter int DEPTH     = 64,
+    parameter int ADDR_BITS = 6,
+    parameter int WIDTH     = 16,
+    parameter int LATENCY   = 1
+) (
+    input logic clk,
+    input logic rst,
+
+    // TEST SIDE
+    tmb_test_if.wrap      test,
+    tmb_cmp_if.wrap       cmp,
+    tmb_wrap_ctrl_if.wrap ctrl,
+
+    // REPAIR CHAIN SEGMENT
+    input  logic chain_shift,
+    input  logic chain_update,
+    input  logic chain_capture,
+    input  logic chain_in,
+    output logic chain_out,
+
+    // FUNCTIONAL PORT
+    input  logic                     func_read,
+    // verilator lint_off UNUSEDSIGNAL
+    // Functional ports are sized for the widest array, so the bits above this array are ignored.
+    input  logic [     ROW_BITS-1:0] func_read_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [MAX_DATA_BITS-1:0] func_read_data,
+    input  logic                     func_write,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [     ROW_BITS-1:0] func_write_addr,
+    input  logic [MAX_DATA_BITS-1:0] func_write_data,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                     test_active
+);
+
+  localparam int PHYS_BITS = WIDTH + 2;
+
+  typedef logic [ADDR_BITS-1:0] addr_t;
+  typedef logic [PHYS_BITS-1:0] phys_t;
+
+  // PARAMETER CHECKS
+  if (DEPTH != (1 << ADDR_BITS) || ADDR_BITS < 2 || ADDR_BITS > ROW_BITS) begin : g_bad_depth
+    $error("tmb_mem_wrap: DEPTH must be 2**ADDR_BITS with ADDR_BITS from 2 to ROW_BITS");
+  end
+  if (WIDTH < 1 || WIDTH > MAX_DATA_BITS || LATENCY < 1 || LATENCY > 2) begin : g_bad_shape
+    $error("tmb_mem_wrap: WIDTH or LATENCY out of range");
+  end
+
+  // REPAIR REGISTER AND CHAIN SEGMENT
+  repair_t repair;
+  repair_t chain_register;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      repair         <= '0;
+      chain_register <= '0;
+    end else begin
+      if (chain_capture) begin
+        chain_register <= repair;
+      end else if (chain_shift) begin
+        chain_register <= {chain_register[REPAIR_BITS-2:0], chain_in};
+      end
+      if (chain_update) begin
+        repair <= chain_register;
+      end else if (ctrl.repair_write) begin
+        repair <= ctrl.repair_value;
+      end
+    end
+  end
+
+  assign ctrl.repair_active = repair;
+  assign chain_out          = chain_register[REPAIR_BITS-1];
+
+  // TEST OPERATION
+  logic  active;
+  logic  raw;
+  logic  test_read;
+  logic  test_write;
+  logic  expect_polarity;
+  addr_t test_row;
+  phys_t test_pattern;
+
+  assign active = test.active;
+  assign raw = test.active && test.raw_view;
+  assign test_row = test.row[ADDR_BITS-1:0];
+
+  // Rows above the address width never come from this array's sequencer
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_row;
+  assign unused_row = ^test.row;
+  // verilator lint_on UNUSEDSIGNAL
+  assign test_read = test.valid && test.kind != OP_KIND_WRITE;
+  assign test_write = test.valid &&
+      (test.kind == OP_KIND_WRITE || (TWO_PORT && test.kind == OP_KIND_RDW));
+  assign expect_polarity = (test.kind == OP_KIND_RDW) ? !test.polarity : test.polarity;
+
+  tmb_background #(
+      .BITS(PHYS_BITS)
+  ) write_background (
+      .background(test.background),
+      .background_word(test.background_word),
+      .row_odd(test_row[0]),
+      .polarity(test.polarity),
+      .pattern(test_pattern)
+  );
+
+  // REQUEST SELECT
+  logic              read_request;
+  logic              read_enable;
+  logic              write_request;
+  addr_t             read_addr;
+  addr_t             write_addr;
+  logic  [WIDTH-1:0] logical_write;
+
+  assign read_request  = active ? test_read : func_read;
+  assign write_request = active ? test_write : func_write;
+  assign read_addr     = active ? test_row : func_read_addr[ADDR_BITS-1:0];
+  assign write_addr    = active ? test_row : func_write_addr[ADDR_BITS-1:0];
+  assign logical_write = active ? test_pattern[WIDTH-1:0] : func_write_data[WIDTH-1:0];
+
+  // A single-port array takes the write when both requests meet
+  assign read_enable   = TWO_PORT ? read_request : read_request && !write_request;
+
+  // COLUMN STEERING
+  phys_t             steered_write;
+  phys_t             write_data;
+  phys_t             read_source;
+  logic  [WIDTH-1:0] logical_read;
+
+  tmb_repair_map #(
+      .WIDTH(WIDTH)
+  ) column_map (
+      .col0(repair.col0),
+      .col1(repair.col1),
+      .write_logical(logical_write),
+      .write_physical(steered_write),
+      .read_physical(read_source),
+      .read_logical(logical_read)
+  );
+
+  assign write_data = raw ? test_pattern : steered_write;
+
+  // SPARE ROWS
+  logic read_hit;
+  logic read_index;
+  logic write_hit;
+  logic write_index;
+  logic spare_read;
+  logic spare_read_index;
+  logic spare_write;
+  logic spare_write_index;
+
+  tmb_spare_cam #(
+      .ADDR_BITS(ADDR_BITS)
+  ) read_cam (
+      .row0 (repair.row0),
+      .row1 (repair.row1),
+      .row  (read_addr),
+      .hit  (read_hit),
+      .index(read_index)
+  );
+
+  tmb_spare_cam #(
+      .ADDR_BITS(ADDR_BITS)
+  ) write_cam (
+      .row0 (repair.row0),
+      .row1 (repair.row1),
+      .row  (write_addr),
+      .hit  (write_hit),
+      .index(write_index)
+  );
+
+  // The raw view runs spare row j with main row j, the repaired view takes the CAM's choice
+  assign spare_read        = raw ? read_addr[ADDR_BITS-1:1] == '0 : read_hit;
+  assign spare_read_index  = raw ? read_addr[0] : read_index;
+  assign spare_write       = raw ? write_addr[ADDR_BITS-1:1] == '0 : write_hit;
+  assign spare_write_index = raw ? write_addr[0] : write_index;
+
+  // RAMS
+  phys_t main_ram_data;
+  phys_t spare_ram_data;
+
+  if (TWO_PORT) begin : g_two_port
+    tmb_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(PHYS_BITS),
+        .ADDR_BITS(ADDR_BITS)
+    ) main_ram (
+        .clk(clk),
+        .read(read_enable),
+        .read_addr(read_addr),
+        .read_data(main_ram_data),
+        .write(write_request),
+        .write_addr(write_addr),
+        .write_data(write_data)
+    );
+
+    tmb_ram_1r1w #(
+        .DEPTH(2),
+        .WIDTH(PHYS_BITS),
+        .ADDR_BITS(1)
+    ) spare_ram (
+        .clk(clk),
+        .read(read_enable && spare_read),
+        .read_addr(spare_read_index),
+        .read_data(spare_ram_data),
+        .write(write_request && spare_write),
+        .write_addr(spare_write_index),
+        .write_data(write_data)
+    );
+  end else begin : g_single_port
+    tmb_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(PHYS_BITS),
+        .ADDR_BITS(ADDR_BITS)
+    ) main_ram (
+        .clk(clk),
+        .enable(read_enable || write_request),
+        .write(write_request),
+        .addr(write_request ? write_addr : read_addr),
+        .write_data(write_data),
+        .read_data(main_ram_data)
+    );
+
+    tmb_ram_1p #(
+        .DEPTH(2),
+        .WIDTH(PHYS_BITS),
+        .ADDR_BITS(1)
+    ) spare_ram (
+        .clk(clk),
+        .enable((read_enable && spare_read) || (write_request && spare_write)),
+        .write(write_request),
+        .addr(write_request ? spare_write_index : spare_read_index),
+        .write_data(write_data),
+        .read_data(spare_ram_data)
+    );
+  end
+
+  // READ DATA ALIGNMENT
+  logic  spare_select_ram;
+  logic  spare_select;
+  phys_t main_data;
+  phys_t spare_data;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      spare_select_ram <= 1'b0;
+    end else begin
+      if (read_enable) begin
+        spare_select_ram <= !raw && read_hit;
+      end
+    end
+  end
+
+  if (LATENCY == 2) begin : g_output_register
+    logic read_done;
+
+    // The output registers load only after a read, so read data is held like the RAM's own
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        read_done    <= 1'b0;
+        spare_select <= 1'b0;
+      end else begin
+        read_done <= read_enable;
+        if (read_done) begin
+          spare_select <= spare_select_ram;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_done) begin
+        main_data  <= main_ram_data;
+        spare_data <= spare_ram_data;
+      end
+    end
+  end else begin : g_direct
+    assign spare_select = spare_select_ram;
+    assign main_data    = main_ram_data;
+    assign spare_data   = spare_ram_data;
+  end
+
+  assign read_source = spare_select ? spare_data : main_data;
+
+  // FUNCTIONAL OUTPUTS
+  assign func_read_data = active ? '0 : MAX_DATA_BITS'(logical_read);
+  assign test_active = active;
+
+  // TEST TAGS ALIGNED WITH THE READ DATA
+  typedef struct packed {
+    logic                     read;
+    logic                     polarity;
+    addr_t                    row;
+    logic [ELEMENT_BITS-1:0]  element;
+    logic [OP_INDEX_BITS-1:0] op;
+    logic [BREAKPOINTS-1:0]   bp_pending;
+    logic                     last;
+    logic                     spare_hit;
+    logic                     spare_valid;
+  } tag_t;
+
+  logic [LATENCY:0] stage_valid;
+  tag_t             stage_tag   [LATENCY+1];
+
+  assign stage_valid[0] = test.valid;
+  assign stage_tag[0] = '{
+          read: test_read,
+          polarity: expect_polarity,
+          row: test_row,
+          element: test.element,
+          op: test.op,
+          bp_pending: test.bp_pending,
+          last: test.last,
+          spare_hit: read_hit,
+          spare_valid: test_row[ADDR_BITS-1:1] == '0
+      };
+
+  for (genvar k = 1; k <= LATENCY; k++) begin : g_stage
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        stage_valid[k] <= 1'b0;
+      end else begin
+        stage_valid[k] <= stage_valid[k-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[k-1]) begin
+        stage_tag[k] <= stage_tag[k-1];
+      end
+    end
+  end
+
+  // COMPARE
+  logic compare_busy;
+
+  tmb_compare #(
+      .WIDTH(WIDTH),
+      .ADDR_BITS(ADDR_BITS)
+  ) compare (
+      .clk(clk),
+      .rst(rst),
+      .raw_view(test.raw_view),
+      .background(test.background),
+      .background_word(test.background_word),
+      .read_valid(stage_valid[LATENCY] && stage_tag[LATENCY].read),
+      .polarity(stage_tag[LATENCY].polarity),
+      .row(stage_tag[LATENCY].row),
+      .element(stage_tag[LATENCY].element),
+      .op(stage_tag[LATENCY].op),
+      .bp_pending(stage_tag[LATENCY].bp_pending),
+      .last(stage_tag[LATENCY].last),
+      .spare_hit(stage_tag[LATENCY].spare_hit),
+      .spare_valid(stage_tag[LATENCY].spare_valid),
+      .main_data(main_data),
+      .spare_data(spare_data),
+      .logical_data(logical_read),
+      .busy(compare_busy),
+      .cmp(cmp)
+  );
+
+  assign test.busy = (|stage_valid[LATENCY:1]) || compare_busy;
+
+endmodule

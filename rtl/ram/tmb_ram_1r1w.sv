@@ -1,0 +1,28 @@
+// Two-port RAM wrapper, one read and one write port, with one-cycle read data.
+module tmb_ram_1r1w #(
+    parameter int DEPTH     = 64,
+    parameter int WIDTH     = 16,
+    parameter int ADDR_BITS = 6
+) (
+    input  logic                 clk,
+    input  logic                 read,
+    input  logic [ADDR_BITS-1:0] read_addr,
+    output logic [    WIDTH-1:0] read_data,
+    input  logic                 write,
+    input  logic [ADDR_BITS-1:0] write_addr,
+    input  logic [    WIDTH-1:0] write_data
+);
+
+  logic [WIDTH-1:0] memory[DEPTH];
+
+  // A read and a write of one address in one cycle return the old data
+  always_ff @(posedge clk) begin
+    if (read) begin
+      read_data <= memory[read_addr];
+    end
+    if (write) begin
+      memory[write_addr] <= write_data;
+    end
+  end
+
+endmodule

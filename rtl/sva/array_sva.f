@@ -1,0 +1,2 @@
+rtl/sva/tmb_march_seq_checker.sv
+rtl/sva/tmb_mem_wrap_checker.sv

@@ -1,0 +1,113 @@
+// Issue, power and stop properties of tmb_march_seq.
+module tmb_march_seq_checker
+  import tmb_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst,
+    input array_state_e                     state,
+    input logic                             power_request,
+    input logic                             start,
+    input logic                             stop,
+    input logic                             halt,
+    input logic                             diagnosis,
+    input logic                             active,
+    input logic                             valid,
+    input op_kind_e                         kind,
+    input logic                             busy,
+    input logic         [              1:0] reserve,
+    input logic         [              3:0] free_slots,
+    input logic         [ ELEMENT_BITS-1:0] stop_element,
+    input logic         [OP_INDEX_BITS-1:0] stop_op,
+    input logic         [     ROW_BITS-1:0] stop_row,
+    input logic         [             31:0] run_cycles
+);
+
+  logic started;
+  logic read_issue;
+
+  assign started = state inside {ARRAY_WAITING, ARRAY_RUNNING, ARRAY_STOPPING, ARRAY_STOPPED};
+  assign read_issue = valid && kind != OP_KIND_WRITE;
+
+  // ISSUE
+  assert property (@(posedge clk) disable iff (rst) valid |-> state == ARRAY_RUNNING && active)
+  else $error("tmb_march_seq: operation issued outside RUNNING");
+
+  assert property (@(posedge clk) disable iff (rst) valid |-> !stop && !halt)
+  else $error("tmb_march_seq: operation issued with a stop request");
+
+  // DIAGNOSIS SLOTS
+  assert property (@(posedge clk) disable iff (rst) reserve != 2'd0 |-> read_issue)
+  else $error("tmb_march_seq: slots reserved without a read");
+
+  assert property (@(posedge clk) disable iff (rst)
+      read_issue && diagnosis |-> reserve != 2'd0 && {2'b00, reserve} <= free_slots)
+  else $error("tmb_march_seq: diagnosis read without its slots");
+
+  assert property (@(posedge clk) disable iff (rst) !diagnosis |-> reserve == 2'd0)
+  else $error("tmb_march_seq: production run reserved slots");
+
+  // POWER
+  assert property (@(posedge clk) disable iff (rst)
+      power_request == (started || (start && state inside {ARRAY_IDLE, ARRAY_DONE})))
+  else $error("tmb_march_seq: power request does not follow the array state");
+
+  assert property (@(posedge clk) disable iff (rst) active == started)
+  else $error("tmb_march_seq: test_active does not follow the array state");
+
+  // DRAIN
+  assert property (@(posedge clk) disable iff (rst)
+      state != ARRAY_DONE ##1 state == ARRAY_DONE |-> $past(
+      state
+  ) == ARRAY_RUNNING && $past(
+      !busy
+  ))
+  else $error("tmb_march_seq: DONE before the pipeline drained");
+
+  assert property (@(posedge clk) disable iff (rst)
+      state != ARRAY_STOPPED ##1 state == ARRAY_STOPPED |->
+      ($past(
+      state
+  ) == ARRAY_STOPPING && $past(
+      !busy
+  )) || $past(
+      state
+  ) == ARRAY_WAITING)
+  else $error("tmb_march_seq: STOPPED before the pipeline drained");
+
+  assert property (@(posedge clk) disable iff (rst)
+      state == ARRAY_STOPPED ##1 state == ARRAY_STOPPED |->
+      $stable(
+      stop_element
+  ) && $stable(
+      stop_op
+  ) && $stable(
+      stop_row
+  ))
+  else $error("tmb_march_seq: stop point moved while stopped");
+
+  // RUN CYCLES
+  assert property (@(posedge clk) disable iff (rst) !start |=> run_cycles >= $past(run_cycles))
+  else $error("tmb_march_seq: run cycles went back");
+
+endmodule
+
+bind tmb_march_seq tmb_march_seq_checker march_seq_checker (
+    .clk(clk),
+    .rst(rst),
+    .state(ctrl.state),
+    .power_request(ctrl.power_request),
+    .start(ctrl.start),
+    .stop(ctrl.stop),
+    .halt(fail_fb.halt),
+    .diagnosis(diagnosis),
+    .active(test.active),
+    .valid(test.valid),
+    .kind(test.kind),
+    .busy(test.busy),
+    .reserve(fail_fb.reserve),
+    .free_slots(fail_fb.free_slots),
+    .stop_element(ctrl.stop_element),
+    .stop_op(ctrl.stop_op),
+    .stop_row(ctrl.stop_row),
+    .run_cycles(ctrl.run_cycles)
+);
