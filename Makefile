@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 VFLAGS ?= --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -O2 --x-assign unique --x-initial unique
 BUILDS := large small
 
-.PHONY: all lint test elab model coverage formal mutants synth pnr clean
+.PHONY: all lint test elab model coverage formal mutants synth pnr clean test-top-small
 
 all: lint test elab
 
@@ -33,3 +33,12 @@ clean:
 
 # Synthesis, layout, the simulator and equivalence
 include tools/tools.mk
+
+# MUTANTS
+mutants:
+	BUILD=$(BUILD) scripts/mutants_run.sh
+
+test-top-small: build-top-small
+	mkdir -p $(TOP_BUILD)/small/mutant-logs
+	$(TOP_BUILD)/small/Vtmb_harness_top --build small --suite dv/tests/cases/top_ci.txt \
+	  --openocd-dir $(CURDIR)/dv/openocd --log-dir $(TOP_BUILD)/small/mutant-logs

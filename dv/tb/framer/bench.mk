@@ -51,6 +51,8 @@ $(FRAMER_OUT)/cov-%/Vtmb_framer_bench: $(FRAMER_DEPS)
 
 .PHONY: test-framer cov-framer
 
+build-framer: $(FRAMER_OUT)/sim-large/Vtmb_framer_bench $(FRAMER_OUT)/sim-small/Vtmb_framer_bench
+
 test-framer: $(FRAMER_OUT)/sim-large/Vtmb_framer_bench $(FRAMER_OUT)/sim-small/Vtmb_framer_bench
 	$(call framer_run,$(FRAMER_OUT)/sim,)
 

@@ -37,6 +37,8 @@ $(ROOT_OUT)/cov/%/Vtb_root: $(ROOT_DEPS)
 
 .PHONY: test-root cov-root
 
+build-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root
+
 test-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root
 	$(call root_run,$(ROOT_OUT)/sim,)
 

@@ -43,6 +43,8 @@ $(ROUTER_OUT)/cov/%/Vtb_router: $(ROUTER_DEPS)
 
 .PHONY: test-router cov-router
 
+build-router: $(ROUTER_OUT)/sim/small/Vtb_router $(ROUTER_OUT)/sim/large/Vtb_router
+
 test-router: $(ROUTER_OUT)/sim/small/Vtb_router $(ROUTER_OUT)/sim/large/Vtb_router
 	$(call router_run,$(ROUTER_OUT)/sim,)
 

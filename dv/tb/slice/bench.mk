@@ -35,6 +35,8 @@ $(SLICE_OUT)/cov/Vtb_slice: $(SLICE_DEPS)
 
 .PHONY: test-slice cov-slice
 
+build-slice: $(SLICE_OUT)/sim/Vtb_slice
+
 test-slice: $(SLICE_OUT)/sim/Vtb_slice
 	$(call slice_run,$(SLICE_OUT)/sim/Vtb_slice,)
 

@@ -64,6 +64,8 @@ $(TAP_OUT)/cov/%/Vtb_tap: $(TAP_DEPS)
 
 .PHONY: test-tap cov-tap
 
+build-tap: $(TAP_OUT)/sim/small/Vtb_tap $(TAP_OUT)/sim/large/Vtb_tap $(TAP_OUT)/sim/fifo/Vtb_async_fifo
+
 test-tap: $(TAP_OUT)/sim/small/Vtb_tap $(TAP_OUT)/sim/large/Vtb_tap \
 	  $(TAP_OUT)/sim/fifo/Vtb_async_fifo
 	$(call tap_run,$(TAP_OUT)/sim,)

@@ -1,0 +1,91 @@
+#!/bin/bash
+# Draws mutant lines with shuf and appends them to the mutant table; rows already drawn are kept.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+table=dv/mutants/mutants.tsv
+count=${1:-30}
+seed=${MUTANT_SEED:-tetrad-mbist}
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# Operators, tried in this order on each line: old token and new token around a #
+operators=(
+  " == # != "
+  " != # == "
+  " && # || "
+  " || # && "
+  "1'b1#1'b0"
+  "1'b0#1'b1"
+  "if (#if (!"
+  " - 1# + 1"
+  " + 1# - 1"
+  " < # <= "
+  " > # >= "
+)
+
+unit_of() {
+  case "$1" in
+    rtl/ingress/*) echo ingress ;;
+    rtl/fabric/*) echo fabric ;;
+    rtl/array/*) echo array ;;
+    rtl/tap/*) echo tap ;;
+    rtl/root/*) echo root ;;
+    rtl/node/*) echo node ;;
+    rtl/fail/*) echo fail ;;
+    *) echo common ;;
+  esac
+}
+
+test_of() {
+  case "$1" in
+    rtl/ingress/*) echo framer ;;
+    rtl/fabric/*) echo router ;;
+    rtl/array/* | rtl/ram/*) echo slice ;;
+    rtl/tap/* | rtl/common/tmb_async_fifo.sv | rtl/common/tmb_sync.sv) echo tap ;;
+    rtl/root/tmb_power_sched.sv | rtl/root/tmb_root_ctrl.sv) echo root ;;
+    *) echo top-small ;;
+  esac
+}
+
+# Candidate lines: logic statements holding an operator, outside declarations and comments
+git ls-files 'rtl/*.sv' | grep -v -E '^rtl/(pkg|if|sva|top)/' | while read -r file; do
+  grep -n -E "( == | != | && | \|\| |1'b[01]|if \(| - 1| \+ 1| < | > )" "$file" |
+    grep -v -E '^[0-9]+:\s*(//|logic|input|output|localparam|parameter|assert|typedef|\.)' |
+    grep -v -E '\$(error|fatal|display)' |
+    sed "s|^|$file:|"
+done >"$work/candidates"
+
+grep -E "if \(|case \(|state|valid|ready|grant|credit|busy|stop|halt" "$work/candidates" >"$work/control" || true
+grep -v -E "if \(|case \(|state|valid|ready|grant|credit|busy|stop|halt" "$work/candidates" >"$work/data" || true
+
+[ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >"$table"
+next=$(($(tail -n +2 "$table" | wc -l) + 1))
+half=$((count / 2))
+
+for kind in control data; do
+  n=$half
+  [ "$kind" = data ] && n=$((count - half))
+  shuf --random-source=<(yes "$seed-$kind-$next") -n "$n" "$work/$kind" | while IFS= read -r entry; do
+    file=${entry%%:*}
+    rest=${entry#*:}
+    line=${rest%%:*}
+    text=$(sed -n "${line}p" "$file")
+    new=""
+    for operator in "${operators[@]}"; do
+      old_token=${operator%%#*}
+      new_token=${operator#*#}
+      if [[ "$text" == *"$old_token"* ]]; then
+        new=${text/"$old_token"/"$new_token"}
+        break
+      fi
+    done
+    [ -n "$new" ] || continue
+    unit=$(unit_of "$file")
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$kind" "$file" "$line" "$text" "$new" \
+      "$(test_of "$file")" >>"$table"
+    next=$((next + 1))
+  done
+  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+done
+echo "$(($(wc -l <"$table") - 1)) rows in $table"
