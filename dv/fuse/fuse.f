@@ -1,0 +1,1 @@
+dv/fuse/tmb_fuse_model.sv

@@ -1,0 +1,1 @@
+rtl/sva/tmb_repair_ctrl_checker.sv
