@@ -24,6 +24,9 @@ TEST_TARGETS :=
 test:
 	@BUILD=$(BUILD) MAKE="$(MAKE)" scripts/run_tests.sh $(TEST_TARGETS)
 
+# FORMAL PROOFS
+include formal/formal.mk
+
 # PROTOCOL MODELS
 model:
 	$(MAKE) -C model BUILD_DIR=$(BUILD)/protocol
