@@ -1,0 +1,1 @@
+rtl/scan/tmb_scan_node.sv

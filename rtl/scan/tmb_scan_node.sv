@@ -1,0 +1,375 @@
+// Scan delivery of one node: staging of its slice, chain shift, capture and unload.
+module tmb_scan_node
+  import tmb_pkg::*;
+  import tmb_build_pkg::*;
+#(
+    parameter int NODE_ID = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    // SCAN FLITS FROM THE ROUTER
+    tmb_stream_if.sink scan_flits,
+
+    // SETTINGS FROM THE NODE CONTROLLER
+    input logic                       config_write,
+    input logic [               15:0] config_chain_length,   // unload shifts after a capture
+    input logic [                3:0] config_capture_count,
+    input logic                       config_compare,
+    input logic [CHAINS_PER_NODE-1:0] config_compare_mask,
+
+    // ROOT SIDEBAND
+    input  logic capture_strobe,
+    input  logic capture_hold,    // packets started now wait for the next strobe
+    output logic scan_idle,
+
+    // RESULTS
+    output word_t [3:0] report,
+
+    // CHAINS
+    output logic                       scan_clk,
+    output logic                       scan_enable,
+    output logic [CHAINS_PER_NODE-1:0] scan_in,
+    input  logic [CHAINS_PER_NODE-1:0] scan_out
+);
+
+  localparam int ENTRIES = MAX_SCAN_PAYLOAD / VECTOR_WORDS;
+  localparam int ENTRY_BITS = $clog2(ENTRIES + 1);
+  localparam int INDEX_BITS = $clog2(ENTRIES);
+  localparam int WORD_INDEX_BITS = (VECTOR_WORDS > 1) ? $clog2(VECTOR_WORDS) : 1;
+  localparam int NODE_WORD = (NODE_ID * CHAINS_PER_NODE) / WORD_BITS;
+  localparam int NODE_SHIFT = (NODE_ID * CHAINS_PER_NODE) % WORD_BITS;
+  localparam int COUNT_BITS = 16;
+  localparam logic [31:0] MISR_TAPS = 32'h0040_0007;  // x^22 + x^2 + x + 1 below x^32
+
+  typedef logic [CHAINS_PER_NODE-1:0] slice_t;
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY    = 2'd0,
+    SLOT_FILLING  = 2'd1,
+    SLOT_READY    = 2'd2,
+    SLOT_SHIFTING = 2'd3
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    INPUT_ROUTE   = 2'd0,
+    INPUT_COMMAND = 2'd1,
+    INPUT_PAYLOAD = 2'd2
+  } input_state_e;
+
+  typedef enum logic [1:0] {
+    ENGINE_IDLE    = 2'd0,
+    ENGINE_SHIFT   = 2'd1,
+    ENGINE_CAPTURE = 2'd2
+  } engine_state_e;
+
+  // SETTINGS
+  logic [15:0] chain_length;
+  logic [3:0] capture_count;
+  logic compare_mode;
+  slice_t compare_mask;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      chain_length  <= '0;
+      capture_count <= 4'd1;
+      compare_mode  <= 1'b0;
+      compare_mask  <= '0;
+    end else if (config_write) begin
+      chain_length  <= config_chain_length;
+      capture_count <= config_capture_count;
+      compare_mode  <= config_compare;
+      compare_mask  <= config_compare_mask;
+    end
+  end
+
+  // STAGING SLOTS
+  slot_state_e [1:0] slot_state;
+  logic [1:0] slot_late;
+  logic [1:0][ENTRY_BITS-1:0] slot_count;
+  slice_t stage[2][ENTRIES];
+
+  logic fill_slot;
+  logic shift_slot;
+  input_state_e input_state;
+  logic [ENTRY_BITS-1:0] fill_count;
+  logic [WORD_INDEX_BITS-1:0] word_index;
+  logic fill_free;
+  logic accept;
+  logic take_first;
+  logic take_tail;
+  logic take_payload;
+  logic take_slice;
+  slice_t flit_slice;
+
+  assign fill_free = slot_state[fill_slot] == SLOT_EMPTY || slot_state[fill_slot] == SLOT_FILLING;
+  assign scan_flits.ready = !rst && (!scan_flits.flit.first || fill_free);
+  assign accept = scan_flits.valid && scan_flits.ready;
+
+  assign take_first = accept && scan_flits.flit.first;
+  assign take_tail = accept && !scan_flits.flit.first && scan_flits.flit.last &&
+      input_state != INPUT_ROUTE;
+  // The last payload word arrives on the flit that carries the verdict. An aborted tail carries no
+  // payload, but its slice is dropped with the rest of the packet.
+  assign take_payload = accept && !scan_flits.flit.first && input_state == INPUT_PAYLOAD;
+  assign take_slice = take_payload && 32'(word_index) == NODE_WORD &&
+      fill_count < ENTRY_BITS'(ENTRIES);
+  assign flit_slice = scan_flits.flit.data[NODE_SHIFT+:CHAINS_PER_NODE];
+
+  // Engine side of the slots
+  logic release_slot;
+  logic start_shift;
+  logic capture_clear;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      input_state <= INPUT_ROUTE;
+      fill_slot   <= 1'b0;
+      fill_count  <= '0;
+      word_index  <= '0;
+      slot_state  <= {SLOT_EMPTY, SLOT_EMPTY};
+      slot_late   <= '0;
+      slot_count  <= '0;
+    end else begin
+      // Fill side
+      if (take_first) begin
+        input_state <= scan_flits.flit.last ? INPUT_ROUTE : INPUT_COMMAND;
+        slot_state[fill_slot] <= scan_flits.flit.last ? SLOT_EMPTY : SLOT_FILLING;
+        slot_late[fill_slot] <= capture_hold;
+        fill_count <= '0;
+        word_index <= '0;
+      end else begin
+        if (accept && input_state == INPUT_COMMAND) begin
+          input_state <= INPUT_PAYLOAD;
+        end
+        if (take_payload) begin
+          word_index <= (32'(word_index) == VECTOR_WORDS - 1) ? '0 : word_index + 1'b1;
+          if (take_slice) begin
+            fill_count <= fill_count + 1'b1;
+          end
+        end
+        if (take_tail) begin
+          input_state <= INPUT_ROUTE;
+          if (scan_flits.flit.verdict == VERDICT_PASS && input_state == INPUT_PAYLOAD &&
+              (fill_count != '0 || take_slice)) begin
+            slot_state[fill_slot] <= SLOT_READY;
+            slot_count[fill_slot] <= fill_count + ENTRY_BITS'(take_slice);
+            fill_slot <= !fill_slot;
+          end else begin
+            slot_state[fill_slot] <= SLOT_EMPTY;
+          end
+        end
+      end
+
+      // Shift side
+      if (start_shift) begin
+        slot_state[shift_slot] <= SLOT_SHIFTING;
+      end
+      if (release_slot) begin
+        slot_state[shift_slot] <= SLOT_EMPTY;
+      end
+      if (capture_clear) begin
+        slot_late <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_slice) begin
+      stage[fill_slot][fill_count[INDEX_BITS-1:0]] <= flit_slice;
+    end
+  end
+
+  // SHIFT ENGINE
+  engine_state_e engine_state;
+  logic [1:0] phase;
+  logic [ENTRY_BITS-1:0] shift_index;
+  logic [ENTRY_BITS-1:0] shift_next;
+  logic [3:0] pulses_left;
+  logic capture_pending;
+  logic capture_go;
+  logic shift_ready;
+  logic step_last;
+  logic gate_enable;
+  logic [ENTRY_BITS-1:0] shift_count;
+
+  // Step state carried to the MISR and compare phases
+  logic step_unload;
+  logic step_compare;
+  slice_t step_expected;
+  slice_t step_out;
+  logic [15:0] unload_left;
+
+  assign shift_count = slot_count[shift_slot];
+  assign shift_ready = slot_state[shift_slot] == SLOT_READY && !slot_late[shift_slot];
+  assign capture_go = engine_state == ENGINE_IDLE && (capture_pending || capture_strobe);
+  assign start_shift = engine_state == ENGINE_IDLE && !capture_go && shift_ready;
+  assign capture_clear = capture_strobe;
+
+  // In compare mode a stimulus entry is followed by its expected entry. A packet with an odd
+  // number of vectors shifts its last stimulus without a compare.
+  assign shift_next = shift_index + ((compare_mode && shift_index + 1'b1 < shift_count) ?
+      ENTRY_BITS'(2) : ENTRY_BITS'(1));
+  assign step_last = shift_next >= shift_count;
+  assign release_slot = engine_state == ENGINE_SHIFT && phase == 2'd3 && step_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      engine_state <= ENGINE_IDLE;
+      phase <= '0;
+      shift_index <= '0;
+      shift_slot <= 1'b0;
+      pulses_left <= '0;
+      capture_pending <= 1'b0;
+      gate_enable <= 1'b0;
+      scan_enable <= 1'b0;
+      scan_in <= '0;
+      step_unload <= 1'b0;
+      step_compare <= 1'b0;
+      step_expected <= '0;
+      unload_left <= '0;
+    end else begin
+      if (capture_strobe && !capture_go) begin
+        capture_pending <= 1'b1;
+      end
+
+      unique case (engine_state)
+        ENGINE_IDLE: begin
+          phase <= '0;
+          if (capture_go) begin
+            capture_pending <= 1'b0;
+            engine_state <= ENGINE_CAPTURE;
+            pulses_left <= capture_count;
+          end else if (start_shift) begin
+            engine_state <= ENGINE_SHIFT;
+            shift_index  <= '0;
+          end
+        end
+
+        ENGINE_SHIFT: begin
+          phase <= phase + 1'b1;
+          unique case (phase)
+            2'd0: begin
+              gate_enable <= 1'b1;
+              scan_enable <= 1'b1;
+              scan_in <= stage[shift_slot][shift_index[INDEX_BITS-1:0]];
+              step_compare <= compare_mode && shift_index + 1'b1 < shift_count;
+              step_expected <= stage[shift_slot][INDEX_BITS'(shift_index+1'b1)];
+              step_unload <= unload_left != '0;
+              if (unload_left != '0) unload_left <= unload_left - 1'b1;
+            end
+            2'd1: gate_enable <= 1'b0;
+            2'd2: ;
+            default: begin
+              shift_index <= shift_next;
+              if (step_last) begin
+                engine_state <= ENGINE_IDLE;
+                shift_slot   <= !shift_slot;
+              end
+            end
+          endcase
+        end
+
+        default: begin
+          phase <= phase + 1'b1;
+          unique case (phase)
+            2'd0: begin
+              gate_enable <= 1'b1;
+              scan_enable <= 1'b0;
+            end
+            2'd1: gate_enable <= 1'b0;
+            2'd2: ;
+            default: begin
+              pulses_left <= pulses_left - 1'b1;
+              if (pulses_left <= 4'd1) begin
+                engine_state <= ENGINE_IDLE;
+                unload_left  <= chain_length;
+              end
+            end
+          endcase
+        end
+      endcase
+
+      if (config_write) begin
+        unload_left <= '0;
+      end
+    end
+  end
+
+  // The scan clock rises at the edge that ends phase 1, so the chain outputs sampled there are
+  // the bits leaving the chains.
+  always_ff @(posedge clk) begin
+    if (engine_state == ENGINE_SHIFT && phase == 2'd1) begin
+      step_out <= scan_out;
+    end
+  end
+
+  // The enable is masked by the reset, because gate_enable holds no value before the first edge
+  // under reset and would otherwise pulse the chains.
+  tmb_clock_gate scan_gate (
+      .clk        (clk),
+      .enable     (gate_enable && !rst),
+      .test_enable(1'b0),
+      .gated_clk  (scan_clk)
+  );
+
+  // UNLOAD
+  function automatic logic [31:0] misr_step(logic [31:0] state, slice_t bits);
+    logic [31:0] next;
+    next = state;
+    for (int c = 0; c < CHAINS_PER_NODE; c++) begin
+      next = {next[30:0], 1'b0} ^ ((next[31] ^ bits[c]) ? MISR_TAPS : 32'd0);
+    end
+    return next;
+  endfunction
+
+  logic [31:0] misr;
+  logic [COUNT_BITS-1:0] fail_count;
+  logic [COUNT_BITS-1:0] unload_index;
+  logic [COUNT_BITS-1:0] first_fail;
+  logic fail_seen;
+  slice_t fail_chains;
+  slice_t step_diff;
+  logic unload_now;
+
+  assign unload_now = engine_state == ENGINE_SHIFT && phase == 2'd2 && step_unload;
+  assign step_diff  = (step_out ^ step_expected) & compare_mask;
+
+  always_ff @(posedge clk) begin
+    if (rst || config_write) begin
+      misr <= '0;
+      fail_count <= '0;
+      unload_index <= '0;
+      first_fail <= '0;
+      fail_seen <= 1'b0;
+      fail_chains <= '0;
+    end else if (unload_now) begin
+      if (unload_index != '1) unload_index <= unload_index + 1'b1;
+      if (!compare_mode) begin
+        misr <= misr_step(misr, step_out);
+      end else if (step_compare && step_diff != '0) begin
+        if (fail_count != '1) fail_count <= fail_count + 1'b1;
+        if (!fail_seen) begin
+          fail_seen  <= 1'b1;
+          first_fail <= unload_index;
+        end
+        fail_chains <= fail_chains | step_diff;
+      end
+    end
+  end
+
+  assign report[0] = misr;
+  assign report[1] = WORD_BITS'(fail_count);
+  assign report[2] = {fail_seen, 15'd0, first_fail};
+  assign report[3] = WORD_BITS'(fail_chains);
+
+  // IDLE FLAG
+  // Slots started under the hold belong to the next pattern, so they do not keep the node busy.
+  logic [1:0] slot_busy;
+
+  assign slot_busy[0] = slot_state[0] != SLOT_EMPTY && !slot_late[0];
+  assign slot_busy[1] = slot_state[1] != SLOT_EMPTY && !slot_late[1];
+  assign scan_idle = engine_state == ENGINE_IDLE && !capture_pending && !capture_strobe &&
+      slot_busy == '0 && !(scan_flits.valid && !capture_hold);
+
+endmodule

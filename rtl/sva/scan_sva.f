@@ -1,0 +1,1 @@
+rtl/sva/tmb_scan_node_checker.sv
