@@ -5,5 +5,8 @@
 -f rtl/fabric/fabric.f
 -f rtl/root/root.f
 -f rtl/array/array.f
+-f rtl/scan/scan.f
+-f rtl/ra/ra.f
 -f rtl/node/node.f
+-f rtl/repair/repair.f
 -f rtl/top/top.f

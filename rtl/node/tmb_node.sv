@@ -59,24 +59,42 @@ module tmb_node
   tmb_fail_fb_if fail_fb[SLOTS] ();
   tmb_fail_ctrl_if fail_ctrl ();
 
+  tmb_ra_pkg::ra_summary_t [SLOTS-1:0] ra_summary;
+  tmb_ra_pkg::ra_result_e [SLOTS-1:0] ra_result;
+  repair_t [SLOTS-1:0] ra_repair;
+  logic [SLOTS-1:0][1:0] ra_rows_used;
+  logic [SLOTS-1:0][1:0] ra_cols_used;
+  logic [SLOTS-1:0] ra_run;
+  logic ra_busy;
+
   logic scan_hold;
+  logic scan_config_write;
+  logic [15:0] scan_chain_length;
+  logic [3:0] scan_capture_count;
+  logic scan_compare;
+  logic [CHAINS_PER_NODE-1:0] scan_compare_mask;
+  word_t [3:0] scan_report;
+  logic scan_idle;
 
   // ROOT SIDEBAND REGISTERS
   logic [WEIGHT_BITS-1:0] budget;
   logic [SLOTS-1:0] power_grant;
   logic [SLOTS-1:0] power_request;
+  logic capture_strobe;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       budget <= WEIGHT_BITS'(BUDGET_RESET);
       power_grant <= '0;
+      capture_strobe <= 1'b0;
       sideband_request <= '0;
       sideband_scan_idle <= 1'b0;
     end else begin
       budget <= sideband_budget;
       power_grant <= sideband_grant;
+      capture_strobe <= sideband_capture_strobe;
       sideband_request <= power_request;
-      sideband_scan_idle <= 1'b1;
+      sideband_scan_idle <= scan_idle;
     end
   end
 
@@ -105,12 +123,24 @@ module tmb_node
       .cmd_in       (local_cmd),
       .rsp_out      (local_rsp),
       .scan_hold    (scan_hold),
+      .scan_config_write(scan_config_write),
+      .scan_chain_length(scan_chain_length),
+      .scan_capture_count(scan_capture_count),
+      .scan_compare (scan_compare),
+      .scan_compare_mask(scan_compare_mask),
+      .scan_report  (scan_report),
       .budget       (budget),
       .power_grant  (power_grant),
       .power_request(power_request),
       .seq_ctrl     (seq_ctrl),
       .wrap_ctrl    (wrap_ctrl),
-      .fail_ctrl    (fail_ctrl)
+      .fail_ctrl    (fail_ctrl),
+      .ra_run       (ra_run),
+      .ra_busy      (ra_busy),
+      .ra_result    (ra_result),
+      .ra_repair    (ra_repair),
+      .ra_rows_used (ra_rows_used),
+      .ra_cols_used (ra_cols_used)
   );
 
   // FAIL CAPTURE
@@ -122,6 +152,32 @@ module tmb_node
       .cmp     (cmp),
       .feedback(fail_fb),
       .ctrl    (fail_ctrl)
+  );
+
+  // REDUNDANCY ANALYSIS
+  for (genvar s = 0; s < SLOTS; s++) begin : g_ra
+    tmb_ra_intake #(
+        .WIDTH(SLOT_WIDTH[s])
+    ) intake (
+        .clk    (clk),
+        .rst    (rst),
+        .clear  (fail_ctrl.clear[s]),
+        .cmp    (cmp[s]),
+        .summary(ra_summary[s])
+    );
+  end
+
+  tmb_ra_search ra_search (
+      .clk      (clk),
+      .rst      (rst),
+      .summary  (ra_summary),
+      .clear    (fail_ctrl.clear),
+      .run      (ra_run),
+      .busy     (ra_busy),
+      .result   (ra_result),
+      .repair   (ra_repair),
+      .rows_used(ra_rows_used),
+      .cols_used(ra_cols_used)
   );
 
   // ARRAY SLICES
@@ -185,17 +241,28 @@ module tmb_node
     end
   end
 
-  // SCAN UNIT PLACEHOLDER
-  // Scan delivery is not built yet: its flits are taken and dropped, and the scan pins are idle.
-  assign local_scan.ready = 1'b1;
-  assign scan_clk = 1'b0;
-  assign scan_enable = 1'b0;
-  assign scan_in = '0;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Inputs of the scan unit, read once it exists
-  logic scan_unused;
-  assign scan_unused = ^{local_scan.valid, local_scan.flit, scan_out, sideband_capture_strobe};
-  // verilator lint_on UNUSEDSIGNAL
+  // SCAN DELIVERY
+  // The hold input stays low here. Ring injection is fenced while SCAN_CAPTURE waits, so no scan
+  // packet reaches a node between the capture's acceptance and its strobe.
+  tmb_scan_node #(
+      .NODE_ID(NODE_ID)
+  ) scan (
+      .clk                 (clk),
+      .rst                 (rst),
+      .scan_flits          (local_scan),
+      .config_write        (scan_config_write),
+      .config_chain_length (scan_chain_length),
+      .config_capture_count(scan_capture_count),
+      .config_compare      (scan_compare),
+      .config_compare_mask (scan_compare_mask),
+      .capture_strobe      (capture_strobe),
+      .capture_hold        (1'b0),
+      .scan_idle           (scan_idle),
+      .report              (scan_report),
+      .scan_clk            (scan_clk),
+      .scan_enable         (scan_enable),
+      .scan_in             (scan_in),
+      .scan_out            (scan_out)
+  );
 
 endmodule

@@ -13,6 +13,14 @@ module tmb_node_ctrl
            tmb_stream_if.source rsp_out,
     output logic                scan_hold,
 
+    // SCAN UNIT
+    output logic                       scan_config_write,
+    output logic [               15:0] scan_chain_length,
+    output logic [                3:0] scan_capture_count,
+    output logic                       scan_compare,
+    output logic [CHAINS_PER_NODE-1:0] scan_compare_mask,
+    input  word_t [               3:0] scan_report,
+
     // POWER SIDEBAND
     input  logic [WEIGHT_BITS-1:0] budget,
     input  logic [      SLOTS-1:0] power_grant,
@@ -21,7 +29,15 @@ module tmb_node_ctrl
     // ARRAY SLICES
     tmb_seq_ctrl_if.ctrl  seq_ctrl [SLOTS],
     tmb_wrap_ctrl_if.ctrl wrap_ctrl[SLOTS],
-    tmb_fail_ctrl_if.ctrl fail_ctrl
+    tmb_fail_ctrl_if.ctrl fail_ctrl,
+
+    // REDUNDANCY ANALYSIS
+    output logic                   [SLOTS-1:0]      ra_run,
+    input  logic                                    ra_busy,
+    input  tmb_ra_pkg::ra_result_e [SLOTS-1:0]      ra_result,
+    input  repair_t                [SLOTS-1:0]      ra_repair,
+    input  logic                   [SLOTS-1:0][1:0] ra_rows_used,
+    input  logic                   [SLOTS-1:0][1:0] ra_cols_used
 );
 
   typedef enum logic [1:0] {
@@ -59,7 +75,8 @@ module tmb_node_ctrl
   assign flit_route = route_t'(cmd_in.flit.data);
   assign flit_command = command_t'(cmd_in.flit.data);
 
-  assign cmd_in.ready = !rst && ctrl_state == CTRL_RECEIVE;
+  // A command waits while the search runs, so READ_RA and APPLY_RA after RUN_RA see its result
+  assign cmd_in.ready = !rst && ctrl_state == CTRL_RECEIVE && !ra_busy && ra_run == '0;
   assign accept = cmd_in.valid && cmd_in.ready;
 
   // A packet without its command word has no sequence number to answer, so it is dropped
@@ -165,11 +182,15 @@ module tmb_node_ctrl
   array_state_e [SLOTS-1:0] array_state;
   repair_t [SLOTS-1:0] repair_active;
   logic [SLOTS-1:0] seq_power_request;
+  logic [SLOTS-1:0] raw_view;
+  logic [SLOTS-1:0] ra_repaired;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_state
     assign array_state[s] = seq_ctrl[s].state;
     assign repair_active[s] = wrap_ctrl[s].repair_active;
     assign seq_power_request[s] = seq_ctrl[s].power_request;
+    assign raw_view[s] = run_flags[s].raw_view;
+    assign ra_repaired[s] = ra_result[s] == tmb_ra_pkg::RA_REPAIRED;
   end
 
   assign power_request = seq_power_request;
@@ -217,6 +238,8 @@ module tmb_node_ctrl
       .budget         (budget),
       .occupancy      (fail_ctrl.occupancy),
       .alg_rdw        (alg_rdw),
+      .raw_view       (raw_view),
+      .ra_repaired    (ra_repaired),
       .status         (decode_status),
       .acted          (decode_acted),
       .refused        (decode_refused),
@@ -315,6 +338,7 @@ module tmb_node_ctrl
   logic [SLOTS-1:0] clear_pulse;
   logic [SLOTS-1:0] fail_clear_pulse;
   logic [SLOTS-1:0] repair_write_pulse;
+  logic [SLOTS-1:0] apply_pulse;
   logic pop_pulse;
   logic [SLOTS-1:0] diagnosis;
   logic [SLOTS-1:0] stop_on_fail;
@@ -332,6 +356,8 @@ module tmb_node_ctrl
       clear_pulse <= '0;
       fail_clear_pulse <= '0;
       repair_write_pulse <= '0;
+      apply_pulse <= '0;
+      ra_run <= '0;
       pop_pulse <= 1'b0;
     end else begin
       start_pulse <= '0;
@@ -340,6 +366,8 @@ module tmb_node_ctrl
       clear_pulse <= '0;
       fail_clear_pulse <= '0;
       repair_write_pulse <= '0;
+      apply_pulse <= '0;
+      ra_run <= '0;
       pop_pulse <= 1'b0;
       if (decode_ok) begin
         case (request_opcode)
@@ -355,6 +383,8 @@ module tmb_node_ctrl
           end
           OP_WRITE_REPAIR: repair_write_pulse[decode_target_slot] <= 1'b1;
           OP_READ_FAIL: pop_pulse <= fail_ack != 4'd0;
+          OP_RUN_RA: ra_run <= decode_acted;
+          OP_APPLY_RA: apply_pulse <= decode_acted;
           default: ;
         endcase
       end
@@ -377,6 +407,15 @@ module tmb_node_ctrl
           stop_on_fail[s] <= start_request.stop_on_fail;
         end
       end
+    end else if (decode_ok && request_opcode == OP_CLEAR_STATUS) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (decode_acted[s]) begin
+          run_flags[s] <= '0;
+          run_background[s] <= '0;
+          diagnosis[s] <= 1'b0;
+          stop_on_fail[s] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -396,6 +435,25 @@ module tmb_node_ctrl
       stride_log2 <= verdict_config_stride;
       configured <= 1'b1;
       alg_rdw <= verdict_config_rdw;
+    end
+  end
+
+  // SCAN SETTINGS
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scan_config_write <= 1'b0;
+      scan_chain_length <= '0;
+      scan_capture_count <= '0;
+      scan_compare <= 1'b0;
+      scan_compare_mask <= '0;
+    end else begin
+      scan_config_write <= execute_ok && request_opcode == OP_SCAN_CONFIG;
+      if (execute_ok && request_opcode == OP_SCAN_CONFIG) begin
+        scan_chain_length <= payload[0][15:0];
+        scan_capture_count <= payload[0][19:16];
+        scan_compare <= payload[0][20];
+        scan_compare_mask <= payload[1][CHAINS_PER_NODE-1:0];
+      end
     end
   end
 
@@ -455,8 +513,8 @@ module tmb_node_ctrl
     assign seq_ctrl[s].bp_row_mask = bp_row_mask;
     assign seq_ctrl[s].bp_data = bp_data_enable;
 
-    assign wrap_ctrl[s].repair_write = repair_write_pulse[s];
-    assign wrap_ctrl[s].repair_value = '{
+    assign wrap_ctrl[s].repair_write = repair_write_pulse[s] || apply_pulse[s];
+    assign wrap_ctrl[s].repair_value = apply_pulse[s] ? ra_repair[s] : '{
             col1: '{valid: payload[1][17], col: payload[1][16:9]},
             col0: '{valid: payload[1][8], col: payload[1][7:0]},
             row1: '{valid: payload[0][28], row: payload[0][27:16]},
@@ -509,6 +567,7 @@ module tmb_node_ctrl
   word_t payload_word;
   word_t status_word;
   repair_t repair_read;
+  repair_t ra_read;
 
   always_comb begin
     status_word = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
@@ -520,6 +579,7 @@ module tmb_node_ctrl
   end
 
   assign repair_read = repair_active[verdict_slot];
+  assign ra_read = ra_repair[verdict_slot];
 
   always_comb begin
     payload_word = '0;
@@ -534,6 +594,19 @@ module tmb_node_ctrl
       case (request_opcode)
         OP_ECHO: payload_word = payload[payload_index[4:0]];
         OP_READ_STATUS: payload_word = status_word;
+        OP_READ_RA: begin
+          unique case (payload_index)
+            6'd0: begin
+              payload_word = {
+                22'd0, ra_cols_used[verdict_slot], 2'd0, ra_rows_used[verdict_slot], 2'd0,
+                ra_result[verdict_slot]
+              };
+            end
+            6'd1: payload_word = {3'd0, ra_read.row1, 3'd0, ra_read.row0};
+            default: payload_word = {14'd0, ra_read.col1, ra_read.col0};
+          endcase
+        end
+        OP_SCAN_READ: payload_word = scan_report[payload_index[1:0]];
         OP_READ_FAIL: begin
           payload_word = {8'd0, verdict_dropped, verdict_fail_left, verdict_fail_returned};
         end

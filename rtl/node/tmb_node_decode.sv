@@ -18,6 +18,8 @@ module tmb_node_decode
     input logic         [WEIGHT_BITS-1:0]      budget,
     input logic         [      SLOTS-1:0][3:0] occupancy,
     input logic                                alg_rdw,
+    input logic         [      SLOTS-1:0]      raw_view,     // of the latest run
+    input logic         [      SLOTS-1:0]      ra_repaired,
 
     // VERDICT
     output status_e             status,
@@ -77,6 +79,7 @@ module tmb_node_decode
 
   // SLOT CLASSES
   logic [SLOTS-1:0] idle_or_done;
+  logic [SLOTS-1:0] done;
   logic [SLOTS-1:0] stoppable;
   logic [SLOTS-1:0] stopped;
   logic [SLOTS-1:0] clearable;
@@ -89,6 +92,7 @@ module tmb_node_decode
     localparam int WEIGHT = (SLOT_WIDTH[s] + 2) * (SLOT_TWO_PORT[s] ? 2 : 1);
 
     assign idle_or_done[s] = array_state[s] == ARRAY_IDLE || array_state[s] == ARRAY_DONE;
+    assign done[s] = array_state[s] == ARRAY_DONE;
     assign stoppable[s] = array_state[s] == ARRAY_WAITING || array_state[s] == ARRAY_RUNNING;
     assign stopped[s] = array_state[s] == ARRAY_STOPPED;
     assign clearable[s] = idle_or_done[s] || stopped[s];
@@ -318,14 +322,32 @@ module tmb_node_decode
           else if (repair_bad) status = ST_PARAM_ERROR;
         end
 
-        // Units not present yet; each gets its own decode entry when it exists
-        OP_RUN_RA, OP_APPLY_RA, OP_SCAN_CONFIG: begin
+        OP_SCAN_CONFIG: begin
           flag_response = 1'b1;
-          status = ST_NOT_SUPPORTED;
+          if (length != 9'd2 || payload[0][WORD_BITS-1:21] != '0 || payload[0][19:16] == 4'd0 ||
+              payload[1][WORD_BITS-1:CHAINS_PER_NODE] != '0) begin
+            status = ST_PARAM_ERROR;
+          end
         end
 
-        OP_READ_RA, OP_SCAN_READ: begin
-          status = ST_NOT_SUPPORTED;
+        OP_SCAN_READ: begin
+          response_length = 9'd4;
+        end
+
+        OP_RUN_RA: begin
+          flag_response = 1'b1;
+          if ((slot_mask & ~(done & raw_view)) != '0) status = ST_STATE_ERROR;
+          else acted = slot_mask;
+        end
+
+        OP_READ_RA: begin
+          response_length = 9'd3;
+        end
+
+        OP_APPLY_RA: begin
+          flag_response = 1'b1;
+          if ((slot_mask & ~(idle_or_done & ra_repaired)) != '0) status = ST_STATE_ERROR;
+          else acted = slot_mask;
         end
 
         default: begin

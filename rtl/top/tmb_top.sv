@@ -217,7 +217,11 @@ module tmb_top
   logic [ARRAYS-1:0] array_done;
   logic [ARRAYS-1:0] array_failed;
   logic [NODES:0] chain_data;
+  logic chain_shift;
+  logic chain_update;
+  logic chain_capture;
   logic [NODES-1:0] scan_idle;
+  logic capture_strobe;
 
   // Root side of the sideband: one register each way, the node holds the other
   logic [ARRAYS-1:0] request_sampled;
@@ -239,7 +243,6 @@ module tmb_top
   // The response channel starts empty at the first node
   assign ring_response[0].valid = 1'b0;
   assign ring_response[0].flit = '0;
-  assign chain_data[0] = 1'b0;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     tmb_node #(
@@ -253,12 +256,12 @@ module tmb_top
         .rsp_out                (ring_response[n+1]),
         .sideband_budget        (budget_sent),
         .sideband_grant         (grant_sent[n*SLOTS+:SLOTS]),
-        .sideband_capture_strobe(1'b0),
+        .sideband_capture_strobe(capture_strobe),
         .sideband_request       (power_request[n*SLOTS+:SLOTS]),
         .sideband_scan_idle     (scan_idle[n]),
-        .chain_shift            (1'b0),
-        .chain_update           (1'b0),
-        .chain_capture          (1'b0),
+        .chain_shift            (chain_shift),
+        .chain_update           (chain_update),
+        .chain_capture          (chain_capture),
         .chain_in               (chain_data[n]),
         .chain_out              (chain_data[n+1]),
         .func_read              (func_read[n*SLOTS+:SLOTS]),
@@ -308,6 +311,18 @@ module tmb_top
   logic [ARRAYS-1:0] granted;
   logic [ARRAYS-1:0] waiting;
   logic [1:0][COUNTER_BITS-1:0] stale_drops;
+  logic arrays_busy;
+  logic repair_request;
+  logic [OPCODE_BITS-1:0] repair_opcode;
+  logic [5:0] repair_address;
+  logic repair_ready;
+  logic repair_response;
+  logic [STATUS_BITS-1:0] repair_status;
+  word_t [1:0] repair_data;
+
+  // A started array holds its power request until it is done, so the requests show every array that
+  // a chain load would disturb.
+  assign arrays_busy = |{power_request, array_running};
 
   tmb_root_ctrl root_ctrl (
       .clk                  (clk),
@@ -317,8 +332,19 @@ module tmb_top
       .busy                 (root_busy),
       .boot_done            (boot_done),
       .boot_error           (boot_error),
+      .arrays_busy          (arrays_busy),
+      .repair_request       (repair_request),
+      .repair_opcode        (repair_opcode),
+      .repair_address       (repair_address),
+      .repair_ready         (repair_ready),
+      .repair_response      (repair_response),
+      .repair_status        (repair_status),
+      .repair_data          (repair_data),
       .port_counters        (port_counters),
       .stale_drops          (stale_drops),
+      .scan_quiet           (scan_quiet),
+      .scan_idle            (scan_idle),
+      .capture_strobe       (capture_strobe),
       .merge_entries        (merge_entries),
       .idle_config          (idle_config),
       .budget_write         (budget_write),
@@ -350,6 +376,31 @@ module tmb_top
       .weight_used          (weight_used),
       .granted              (granted),
       .waiting              (waiting)
+  );
+
+  // REPAIR CHAIN AND FUSES
+  tmb_repair_ctrl repair_ctrl (
+      .clk            (clk),
+      .rst            (rst),
+      .request        (repair_request),
+      .request_opcode (repair_opcode),
+      .request_address(repair_address),
+      .ready          (repair_ready),
+      .response       (repair_response),
+      .response_status(repair_status),
+      .response_data  (repair_data),
+      .boot_done      (boot_done),
+      .boot_error     (boot_error),
+      .chain_shift    (chain_shift),
+      .chain_update   (chain_update),
+      .chain_capture  (chain_capture),
+      .chain_out      (chain_data[0]),
+      .chain_in       (chain_data[NODES]),
+      .fuse_clk       (fuse_clk),
+      .fuse_select    (fuse_select),
+      .fuse_data_out  (fuse_data_out),
+      .fuse_data_in   (fuse_data_in),
+      .fuse_busy      (fuse_busy)
   );
 
   // EGRESS
@@ -409,15 +460,5 @@ module tmb_top
     boot_error,
     boot_done
   };
-
-  // NOT YET BUILT
-  // The fuse controller, the repair chain driver and scan capture are later units. Their pins stay
-  // idle, and the signals they will consume are collected here so lint sees them used once.
-  logic unused_later_units;
-
-  assign unused_later_units = ^{fuse_data_in, fuse_busy, scan_quiet, scan_idle, chain_data[NODES]};
-  assign fuse_clk = 1'b0;
-  assign fuse_select = 1'b0;
-  assign fuse_data_out = 1'b0;
 
 endmodule
