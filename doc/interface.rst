@@ -874,8 +874,8 @@ keeping its place in the power queue.
 
 How many operations issue after the one that causes a stop at compare (a failing read with stop on
 fail, or a data breakpoint) is set by the pipeline and is not fixed here. A stop whose stop point lies
-past the last operation leaves the array DONE, still reporting the stop cause, and RESUME is then
-refused. A stop that arrives before a pause starts stops in front of the pause, which then runs whole
+past the last operation leaves the array DONE, still reporting the stop cause with a stop point of
+zero, and RESUME is then refused. A stop that arrives before a pause starts stops in front of the pause, which then runs whole
 after RESUME.
 
 STOP is refused with STATE_ERROR unless every masked array is waiting or running. RESUME is refused
@@ -978,6 +978,7 @@ The response has a node word and five words per slot, slot 0 first.
      - run cycles from grant to done, saturating
 
 The stop cause and stop point are those of the latest stop of the run, and zero before its first stop.
+START and CLEAR_STATUS clear them, and CLEAR_STATUS also clears the run flags.
 Counters saturate at their maximum and are cleared by START and CLEAR_STATUS. A read counts once in
 failing reads when its main or its spare-row syndrome is non-zero. Failing rows count each (element,
 row) pair with a failing read once, where a raw-view spare row counts as a row of its own. Failing columns
@@ -1079,7 +1080,11 @@ RUN_RA analyses the fails of each masked array, which must be DONE after a raw-v
 otherwise). READ_RA returns word 0 (bits 1:0 result: 0 not run, 1 no fails, 2 repaired, 3
 unrepairable; bits 5:4 spare rows used, bits 9:8 spare columns used) and the solution in the two repair
 words. APPLY_RA writes a repaired result into the repair register (STATE_ERROR when the array is not
-IDLE or DONE or the result is not repaired).
+IDLE or DONE or the result is not repaired). START and CLEAR_STATUS return the result to not run. An
+array whose fails all lie in spare cells is reported repaired with no spares used. The search takes
+about 12 clocks per array, and the node takes no further command while it runs, so a READ_RA after
+RUN_RA always sees its result. READ_RA is never refused. The search aims at the fewest spares, but it
+may miss a repair that needs a failing spare line, in at most 1% of repairable arrays.
 
 The analysis follows these rules.
 
@@ -1231,7 +1236,7 @@ end the transaction.
 drives read bit j after rising edge 9 + j, and the controller samples it before the next rising edge.
 Program bit j is sampled at rising edge 9 + j, and ``fuse_busy`` rises at edge 47 and stays high while
 the word is programmed. ``fuse_select`` stays low for at least one rising edge between transactions. A
-program whose ``fuse_busy`` stays high for 65,535 ``fuse_clk`` periods ends the command with FUSE_ERROR.
+program whose ``fuse_busy`` stays high for 65,536 ``fuse_clk`` periods ends the command with FUSE_ERROR.
 
 Root copy and commands
 ~~~~~~~~~~~~~~~~~~~~~~

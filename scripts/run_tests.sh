@@ -1,19 +1,28 @@
-#!/bin/sh
-# Runs each test target, sums the closing counts and fails if any target failed.
+#!/bin/bash
+# Runs the test targets a few at a time, sums their closing counts and fails if any target failed.
+set -u
+jobs=${TEST_JOBS:-3}
+mkdir -p "$BUILD/logs"
+
+for target in "$@"; do
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+  (
+    if $MAKE --no-print-directory "$target" >"$BUILD/logs/$target.log" 2>&1; then
+      echo ok >"$BUILD/logs/$target.status"
+    else
+      echo failed >"$BUILD/logs/$target.status"
+    fi
+  ) &
+done
+wait
+
 passed=0
 failed=0
 status=0
 for target in "$@"; do
   log="$BUILD/logs/$target.log"
-  mkdir -p "$BUILD/logs"
-  echo "== $target"
-  if $MAKE --no-print-directory "$target" >"$log" 2>&1; then
-    result=ok
-  else
-    result=failed
-    status=1
-  fi
-  line=$(grep -E '^[A-Za-z]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  result=$(cat "$BUILD/logs/$target.status" 2>/dev/null || echo failed)
+  line=$(grep -E '^[A-Za-z-]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "$target: no closing count ($result)"
     tail -n 20 "$log"
@@ -22,11 +31,14 @@ for target in "$@"; do
     continue
   fi
   echo "$target: $line ($result)"
-  [ "$result" = ok ] || tail -n 40 "$log"
-  p=$(echo "$line" | sed -E 's/.*[^0-9]?([0-9]+) passed, ([0-9]+) failed.*/\1/')
-  f=$(echo "$line" | sed -E 's/.*[^0-9]?([0-9]+) passed, ([0-9]+) failed.*/\2/')
-  passed=$((passed + p))
-  failed=$((failed + f))
+  if [ "$result" != ok ]; then
+    status=1
+    grep -E '^(FAIL|ERROR)' "$log" | head -n 20
+  fi
+  counts=$(echo "$line" | grep -o -E '[0-9]+ passed, [0-9]+ failed')
+  passed=$((passed + ${counts%% passed*}))
+  rest=${counts#* passed, }
+  failed=$((failed + ${rest%% failed*}))
 done
 echo "$passed passed, $failed failed"
 exit $status

@@ -338,6 +338,16 @@ void ArrayModel::run_until_stop(const NodeModel& node_model) {
       cursor = Cursor{cursor.element + 1, 0, 0};
     }
 
+    if (address_hit >= 0 && cursor.element >= count) {
+      // The stop point lies past the last operation: the run ends, the cause stays
+      state = TMB_ARRAY_DONE;
+      stop_cause = (fail_here && run.stop_on_fail) ? TMB_STOP_FAIL
+                                                     : (address_hit == 0 ? TMB_STOP_BREAKPOINT0 : TMB_STOP_BREAKPOINT1);
+      stop_element = 0;
+      stop_op = 0;
+      stop_row = 0;
+      return;
+    }
     if (address_hit >= 0) {
       state = TMB_ARRAY_STOPPED;
       stop_cause = (fail_here && run.stop_on_fail) ? TMB_STOP_FAIL

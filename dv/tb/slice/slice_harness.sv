@@ -387,6 +387,7 @@ module slice_harness
         request_at_start = ctrl.power_request;
         done_seen = 1'b0;
         cause_locked = 1'b0;
+        expected_cause = STOP_NONE;
         address_locked = 1'b0;
         address_stopped = 1'b0;
         request_in_running = 1'b0;
@@ -727,12 +728,10 @@ module slice_harness
             "DONE after %0d of %0d compare results", result_index, reference.results.size()));
     end
     if (ctrl.power_request || test_active) error("power request or test_active high at DONE");
-    if (ctrl.stop_cause != (cause_locked ? expected_cause : STOP_NONE)) begin
-      error($sformatf(
-            "stop cause %s at DONE, expected %s",
-            ctrl.stop_cause.name(),
-            cause_locked ? expected_cause.name() : "STOP_NONE"
-            ));
+    // The status keeps the cause of the latest stop of the run
+    if (ctrl.stop_cause != expected_cause) begin
+      error($sformatf("stop cause %s at DONE, expected %s", ctrl.stop_cause.name(),
+                      expected_cause.name()));
     end
     if (ctrl.fail_seen != (knob_stop_on_fail && any_fail)) begin
       error($sformatf("fail_seen %0d, expected %0d", ctrl.fail_seen, knob_stop_on_fail && any_fail
