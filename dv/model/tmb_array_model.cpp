@@ -75,6 +75,10 @@ ArrayModel::ArrayModel(const BuildConfig& build_config, int node_index, int slot
 }
 
 void ArrayModel::start(const RunSettings& settings) {
+  ra_result = 0;
+  ra_repair = RepairRegister{};
+  ra_rows = 0;
+  ra_cols = 0;
   run = settings;
   cursor = Cursor{};
   stop_cause = TMB_STOP_NONE;
@@ -97,6 +101,10 @@ void ArrayModel::start(const RunSettings& settings) {
 }
 
 void ArrayModel::clear() {
+  ra_result = 0;
+  ra_repair = RepairRegister{};
+  ra_rows = 0;
+  ra_cols = 0;
   state = TMB_ARRAY_IDLE;
   run = RunSettings{};
   stop_cause = TMB_STOP_NONE;

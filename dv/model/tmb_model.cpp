@@ -181,6 +181,7 @@ Model::Model(const BuildConfig& build_config, uint32_t memory_seed)
 void Model::make_nodes(const MemoryFactory& factory) {
   for (int node = 0; node < build.nodes; node++) nodes.push_back(std::make_unique<NodeModel>(build, node, factory));
   for (int array = 0; array < build.arrays(); array++) ranks.push_back(rank_reset(array));
+  root_copy.assign(build.arrays(), RepairRegister{});
 }
 
 int Model::rank_reset(int array) const {
@@ -334,9 +335,214 @@ Packet Model::root(const Packet& request) {
       return answer(TMB_ST_OK, result);
     }
 
-    case TMB_OP_FUSE_READ: return answer(TMB_ST_NOT_SUPPORTED, {});
+    case TMB_OP_SCAN_CAPTURE: return answer(TMB_ST_OK, {});
+
+    case TMB_OP_CHAIN_CAPTURE: {
+      if (!payload.empty()) return answer(TMB_ST_PARAM_ERROR, {});
+      for (int array = 0; array < build.arrays(); array++) {
+        root_copy[array] = nodes[array / build.slots]->arrays[array % build.slots]->repair;
+      }
+      return answer(TMB_ST_OK, {chain_crc(root_copy)});
+    }
+
+    case TMB_OP_CHAIN_LOAD: {
+      if (any_started()) return answer(TMB_ST_STATE_ERROR, {});
+      if (!payload.empty()) return answer(TMB_ST_PARAM_ERROR, {});
+      for (int array = 0; array < build.arrays(); array++) {
+        nodes[array / build.slots]->arrays[array % build.slots]->repair = root_copy[array];
+      }
+      return answer(TMB_ST_OK, {chain_crc(root_copy)});
+    }
+
+    case TMB_OP_FUSE_PROGRAM:
+    case TMB_OP_FUSE_VERIFY: {
+      bool program = request.opcode() == TMB_OP_FUSE_PROGRAM;
+      if (program && any_started()) return answer(TMB_ST_STATE_ERROR, {});
+      if (!payload.empty()) return answer(TMB_ST_PARAM_ERROR, {});
+      for (int array = 0; array < build.arrays(); array++) {
+        root_copy[array] = nodes[array / build.slots]->arrays[array % build.slots]->repair;
+      }
+      std::vector<uint32_t> words = signature(root_copy);
+      if (words.size() > TMB_FUSE_COPY_WORDS) return answer(TMB_ST_FUSE_ERROR, {});
+      bool same = true;
+      for (size_t i = 0; i < words.size(); i++) {
+        uint64_t coded = secded_encode(words[i]);
+        if (program) {
+          fuse[i] |= coded;
+          fuse[TMB_FUSE_COPY_WORDS + i] |= coded;
+        }
+        same = same && fuse[i] == coded && fuse[TMB_FUSE_COPY_WORDS + i] == coded;
+      }
+      if (!same) return answer(TMB_ST_FUSE_ERROR, {});
+      return answer(TMB_ST_OK, {static_cast<uint32_t>(words.size())});
+    }
+
+    case TMB_OP_FUSE_BOOT: {
+      if (any_started()) return answer(TMB_ST_STATE_ERROR, {});
+      if (!payload.empty()) return answer(TMB_ST_PARAM_ERROR, {});
+      uint32_t result = boot();
+      if (boot_error) return answer(TMB_ST_FUSE_ERROR, {});
+      return answer(TMB_ST_OK, {result});
+    }
+
+    case TMB_OP_FUSE_READ: {
+      if (payload.size() != 1 || (payload[0] >> 6)) return answer(TMB_ST_PARAM_ERROR, {});
+      uint64_t word = fuse[payload[0]];
+      return answer(TMB_ST_OK, {static_cast<uint32_t>(word), static_cast<uint32_t>(word >> 32) & 0x7Fu});
+    }
+
     default: return answer(TMB_ST_NOT_SUPPORTED, {});
   }
+}
+
+bool Model::any_started() const {
+  for (const auto& node : nodes) {
+    for (const auto& array : node->arrays) {
+      uint32_t state = array->visible_state();
+      if (state == TMB_ARRAY_WAITING || state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
+          state == TMB_ARRAY_STOPPED || (array->in_flight && state == TMB_ARRAY_DONE)) {
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
+static uint64_t packed_repair(const RepairRegister& repair) {
+  auto row = [](bool valid, int value) { return (static_cast<uint64_t>(valid) << 12) | (value & 0xFFF); };
+  auto col = [](bool valid, int value) { return (static_cast<uint64_t>(valid) << 8) | (value & 0xFF); };
+  return (col(repair.col_valid[1], repair.col[1]) << 35) | (col(repair.col_valid[0], repair.col[0]) << 26) |
+         (row(repair.row_valid[1], repair.row[1]) << 13) | row(repair.row_valid[0], repair.row[0]);
+}
+
+// Bits in the order they leave the chain: the last array first, each most significant bit first
+uint32_t Model::chain_crc(const std::vector<RepairRegister>& copy) const {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int array = build.arrays() - 1; array >= 0; array--) {
+    uint64_t bits = packed_repair(copy[array]);
+    for (int bit = 43; bit >= 0; bit--) {
+      uint32_t in = static_cast<uint32_t>((bits >> bit) & 1u);
+      crc = ((crc ^ in) & 1u) ? (crc >> 1) ^ 0xEDB88320u : crc >> 1;
+    }
+  }
+  return ~crc;
+}
+
+std::vector<uint32_t> Model::signature(const std::vector<RepairRegister>& copy) const {
+  std::vector<uint32_t> words{TMB_FUSE_SIGNATURE_MAGIC << 24};
+  for (int array = 0; array < build.arrays(); array++) {
+    const RepairRegister& repair = copy[array];
+    if (!(repair.row_valid[0] || repair.row_valid[1] || repair.col_valid[0] || repair.col_valid[1])) continue;
+    uint64_t bits = packed_repair(repair);
+    words.push_back((static_cast<uint32_t>(array) << 26) | static_cast<uint32_t>(bits & 0x3FFFFFFu));
+    words.push_back(static_cast<uint32_t>(bits >> 26) & 0x3FFFFu);
+    words[0]++;
+  }
+  return words;
+}
+
+// Boot: copy A corrected, copy B where A is uncorrectable; returns word 0 of FUSE_BOOT's response
+uint32_t Model::boot() {
+  boot_error = false;
+  for (auto& repair : root_copy) repair = RepairRegister{};
+  uint32_t corrected = 0;
+  uint32_t from_b = 0;
+  auto read = [&](size_t index, uint32_t* data) {
+    int outcome = secded_decode(fuse[index], data);
+    if (outcome == 1) corrected++;
+    if (outcome == 2) {
+      from_b++;
+      outcome = secded_decode(fuse[TMB_FUSE_COPY_WORDS + index], data);
+      if (outcome == 1) corrected++;
+    }
+    return outcome != 2;
+  };
+  uint32_t header = 0;
+  if (!read(0, &header)) {
+    boot_error = true;
+    return 0;
+  }
+  uint32_t count = header & 0xFF;
+  bool valid = header == 0 || ((header >> 24) == TMB_FUSE_SIGNATURE_MAGIC && ((header >> 8) & 0xFFFF) == 0 && count <= 15);
+  if (header == 0) count = 0;
+  uint32_t words = 1;
+  std::vector<RepairRegister> loaded(build.arrays());
+  for (uint32_t entry = 0; valid && entry < count; entry++) {
+    uint32_t first = 0;
+    uint32_t second = 0;
+    if (!read(1 + 2 * entry, &first) || !read(2 + 2 * entry, &second)) {
+      boot_error = true;
+      return 0;
+    }
+    words += 2;
+    uint32_t array = first >> 26;
+    if (array >= static_cast<uint32_t>(build.arrays()) || (second >> 18)) {
+      valid = false;
+      break;
+    }
+    uint64_t bits = (static_cast<uint64_t>(second) << 26) | (first & 0x3FFFFFFu);
+    RepairRegister& repair = loaded[array];
+    repair.row_valid[0] = (bits >> 12) & 1;
+    repair.row[0] = bits & 0xFFF;
+    repair.row_valid[1] = (bits >> 25) & 1;
+    repair.row[1] = (bits >> 13) & 0xFFF;
+    repair.col_valid[0] = (bits >> 34) & 1;
+    repair.col[0] = (bits >> 26) & 0xFF;
+    repair.col_valid[1] = (bits >> 43) & 1;
+    repair.col[1] = (bits >> 35) & 0xFF;
+  }
+  if (!valid) {
+    boot_error = true;
+    return 0;
+  }
+  root_copy = loaded;
+  for (int array = 0; array < build.arrays(); array++) {
+    nodes[array / build.slots]->arrays[array % build.slots]->repair = loaded[array];
+  }
+  return words | (corrected << 8) | (from_b << 16);
+}
+
+// SECDED
+static int hamming_position(int data_bit) {
+  int position = 0;
+  int seen = -1;
+  while (seen < data_bit) {
+    position++;
+    if (position & (position - 1)) seen++;
+  }
+  return position;
+}
+
+uint64_t secded_encode(uint32_t data) {
+  uint32_t check = 0;
+  for (int i = 0; i < 6; i++) {
+    uint32_t parity = 0;
+    for (int bit = 0; bit < 32; bit++) {
+      if ((hamming_position(bit) >> i) & 1) parity ^= (data >> bit) & 1u;
+    }
+    check |= parity << i;
+  }
+  uint32_t overall = static_cast<uint32_t>(__builtin_popcount(data) + __builtin_popcount(check)) & 1u;
+  check |= overall << 6;
+  return (static_cast<uint64_t>(check) << 32) | data;
+}
+
+int secded_decode(uint64_t word, uint32_t* data) {
+  uint32_t value = static_cast<uint32_t>(word);
+  uint32_t check = static_cast<uint32_t>(word >> 32) & 0x7Fu;
+  uint64_t expected = secded_encode(value);
+  uint32_t syndrome = (check ^ static_cast<uint32_t>(expected >> 32)) & 0x3Fu;
+  uint32_t parity = static_cast<uint32_t>(__builtin_popcountll(word & 0x7FFFFFFFFFull)) & 1u;
+  *data = value;
+  if (syndrome == 0 && parity == 0) return 0;
+  if (parity == 1) {
+    // Single error: in a data bit when the syndrome names a data position
+    for (int bit = 0; bit < 32; bit++) {
+      if (static_cast<uint32_t>(hamming_position(bit)) == syndrome) *data = value ^ (1u << bit);
+    }
+    return 1;
+  }
+  return 2;
 }
 
 // POWER BOUND

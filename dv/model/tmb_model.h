@@ -98,6 +98,10 @@ class ArrayModel {
   bool in_flight = false;             // started and not yet seen done by the testbench
   uint64_t time = 0;
   RepairRegister repair;
+  uint32_t ra_result = 0;  // 0 not run, 1 no fails, 2 repaired, 3 unrepairable
+  RepairRegister ra_repair;
+  int ra_rows = 0;
+  int ra_cols = 0;
 
   // Fail stream of the run in issue order, and how much of the FIFO the host has acknowledged
   std::vector<Record> stream;
@@ -148,6 +152,7 @@ class NodeModel {
   int stride_log2 = 0;
   uint32_t budget_copy;
   Breakpoint breakpoints[2];
+  bool scan_configured = false;
 
   Packet execute(const Packet& request);
   bool has_rdw() const;
@@ -231,6 +236,9 @@ class Model {
   uint32_t budget;
   std::vector<int> ranks;
   uint32_t stale_drops[2] = {0, 0};
+  uint64_t fuse[64] = {};  // 39-bit words: check bits 38:32, data 31:0
+  std::vector<RepairRegister> root_copy;
+  bool boot_error = false;
 
   // Words arriving on a port (0 parallel, 1 TAP), with the gap in clocks before each; returns the
   // responses predicted for packets that complete with these words, in order
@@ -248,6 +256,10 @@ class Model {
 
  private:
   Packet root(const Packet& request);
+  bool any_started() const;
+  uint32_t chain_crc(const std::vector<RepairRegister>& copy) const;
+  std::vector<uint32_t> signature(const std::vector<RepairRegister>& copy) const;
+  uint32_t boot();
   void make_nodes(const MemoryFactory& factory);
 };
 
@@ -262,6 +274,11 @@ uint64_t lower_bound(const std::vector<ArrayRun>& runs, uint32_t budget);
 std::vector<int> pack_ranks(const std::vector<ArrayRun>& runs, uint32_t budget);
 // Makespan of the two-clock grant scheduler with the given ranks (no overheads)
 uint64_t schedule_makespan(const std::vector<ArrayRun>& runs, uint32_t budget, const std::vector<int>& ranks);
+
+// SECDED (39,32) of the fuse words
+uint64_t secded_encode(uint32_t data);
+// Decodes a fuse word: 0 clean, 1 corrected, 2 uncorrectable
+int secded_decode(uint64_t word, uint32_t* data);
 
 // MARCH HELPERS
 uint32_t march_c_minus_element(int index);

@@ -1,6 +1,7 @@
 #include <algorithm>
 
 #include "tmb_model.h"
+#include "tmb_repair_solver.h"
 
 namespace tmb {
 
@@ -279,11 +280,59 @@ Packet NodeModel::execute(const Packet& request) {
       return answer(request, TMB_ST_OK, repair.words());
     }
 
-    case TMB_OP_RUN_RA:
-    case TMB_OP_APPLY_RA: return answer_flags(request, TMB_ST_NOT_SUPPORTED, 0, mask);
-    case TMB_OP_SCAN_CONFIG: return answer_flags(request, TMB_ST_NOT_SUPPORTED, 0, 0);
-    case TMB_OP_READ_RA:
-    case TMB_OP_SCAN_READ: return answer(request, TMB_ST_NOT_SUPPORTED, {});
+    case TMB_OP_RUN_RA: {
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (!(mask & (1u << slot))) continue;
+        const ArrayModel& array = *arrays[slot];
+        if (array.visible_state() != TMB_ARRAY_DONE || !array.run.raw_view) {
+          return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+        }
+      }
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (!(mask & (1u << slot))) continue;
+        ArrayModel& array = *arrays[slot];
+        RepairSolution solution = solve_repair(array.stream, array.desc.width);
+        array.ra_result = !solution.any_fail ? 1 : (solution.repairable ? 2 : 3);
+        array.ra_repair = solution.repairable ? solution.repair : RepairRegister{};
+        array.ra_rows = solution.repairable ? solution.rows_used : 0;
+        array.ra_cols = solution.repairable ? solution.cols_used : 0;
+      }
+      return answer_flags(request, TMB_ST_OK, mask, 0);
+    }
+
+    case TMB_OP_READ_RA: {
+      const ArrayModel& array = *arrays[__builtin_ctz(mask)];
+      std::vector<uint32_t> words = array.ra_result == 2 ? array.ra_repair.words() : std::vector<uint32_t>{0, 0};
+      uint32_t head = array.ra_result | (static_cast<uint32_t>(array.ra_rows) << 4) |
+                      (static_cast<uint32_t>(array.ra_cols) << 8);
+      return answer(request, TMB_ST_OK, {head, words[0], words[1]});
+    }
+
+    case TMB_OP_APPLY_RA: {
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (!(mask & (1u << slot))) continue;
+        const ArrayModel& array = *arrays[slot];
+        uint32_t state = array.visible_state();
+        if ((state != TMB_ARRAY_IDLE && state != TMB_ARRAY_DONE) || array.ra_result != 2) {
+          return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+        }
+      }
+      for (int slot = 0; slot < build.slots; slot++) {
+        if (mask & (1u << slot)) arrays[slot]->repair = arrays[slot]->ra_repair;
+      }
+      return answer_flags(request, TMB_ST_OK, mask, 0);
+    }
+
+    case TMB_OP_SCAN_CONFIG: {
+      bool bad = payload.size() != 2 || (payload[0] >> 21) != 0 || ((payload[0] >> 16) & 15) == 0 ||
+                 (payload[1] >> 8) != 0;
+      if (bad) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, 0);
+      scan_configured = true;
+      return answer_flags(request, TMB_ST_OK, 0, 0);
+    }
+
+    // The model keeps no chain contents: a read before any capture has unloaded nothing
+    case TMB_OP_SCAN_READ: return answer(request, TMB_ST_OK, {0, 0, 0, 0});
     default: return answer(request, TMB_ST_NOT_SUPPORTED, {});
   }
 }

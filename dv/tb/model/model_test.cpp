@@ -176,7 +176,22 @@ static void repair_cases() {
   check(!repair_covers(spare_case, width, bad), "spare row 0 with an uncovered fail is refused");
 }
 
+static void secded_cases() {
+  uint32_t data = 0;
+  uint64_t word = secded_encode(0xA5000002u);
+  check(secded_decode(word, &data) == 0 && data == 0xA5000002u, "secded clean word");
+  bool singles = true;
+  for (int bit = 0; bit < 39; bit++) {
+    singles = singles && secded_decode(word ^ (1ull << bit), &data) == 1 && data == 0xA5000002u;
+  }
+  check(singles, "secded corrects every single error");
+  check(secded_decode(word ^ 3ull, &data) == 2 && secded_decode(word ^ (1ull << 5) ^ (1ull << 36), &data) == 2,
+        "secded detects double errors");
+  check(secded_encode(0) == 0, "blank fuse word is a valid zero");
+}
+
 int main() {
+  secded_cases();
   repair_cases();
   crc_cases();
   bound_cases();
