@@ -102,6 +102,7 @@ module tmb_march_seq
   logic           [OP_INDEX_BITS-1:0] op_index;
   addr_t                              step;
   addr_t                              row;
+  logic                               paired_row;  // raw view and a row with a spare partner
   pause_t                             pause_left;
   logic                               at_end;  // every operation has been issued
 
@@ -175,7 +176,7 @@ module tmb_march_seq
 
   assign op_ready = state == ARRAY_RUNNING && !at_end && !in_pause;
   assign is_read = issue_kind != OP_KIND_WRITE;
-  assign slots_needed = !is_read ? 2'd0 : (raw_view && row[ADDR_BITS-1:1] == '0) ? 2'd2 : 2'd1;
+  assign slots_needed = !is_read ? 2'd0 : paired_row ? 2'd2 : 2'd1;
   assign slots_ok = !diagnosis || fail_fb.free_slots >= {2'b00, slots_needed};
   assign issue = op_ready && slots_ok && !stop_request;
 
@@ -184,6 +185,20 @@ module tmb_march_seq
   assign element_advance = (issue && element_done) || pause_end;
 
   // POSITION UPDATE
+  // A raw-view read of main row 0 or 1 also reads its spare row. The flag is registered with the
+  // row, so the wide raw-view net and the row decode stay off the issue path.
+  addr_t start_row;
+  addr_t element_row;
+  addr_t step_row;
+
+  function automatic logic has_spare_partner(logic view, addr_t value);
+    return view && ((value >> 1) == '0);
+  endfunction
+
+  assign start_row   = order_row(ctrl.elements[0].order, '0, ctrl.stride_log2);
+  assign element_row = order_row(next_word.order, '0, stride);
+  assign step_row    = order_row(element_word.order, step + 1'b1, stride);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       element_index <= '0;
@@ -192,6 +207,7 @@ module tmb_march_seq
       op_index      <= '0;
       step          <= '0;
       row           <= '0;
+      paired_row    <= 1'b0;
       pause_left    <= '0;
       at_end        <= 1'b0;
     end else if (start_accept) begin
@@ -200,7 +216,8 @@ module tmb_march_seq
       next_word     <= ctrl.elements[1];
       op_index      <= '0;
       step          <= '0;
-      row           <= order_row(ctrl.elements[0].order, '0, ctrl.stride_log2);
+      row           <= start_row;
+      paired_row    <= has_spare_partner(ctrl.flags.raw_view, start_row);
       pause_left    <= ctrl.elements[0][PAUSE_BITS-1:0];
       at_end        <= ctrl.element_count == '0;
     end else if (element_advance) begin
@@ -212,14 +229,16 @@ module tmb_march_seq
         element_index <= element_index + 1'b1;
         element_word  <= next_word;
         next_word     <= ctrl.elements[element_index+ELEMENT_BITS'(2)];
-        row           <= order_row(next_word.order, '0, stride);
+        row           <= element_row;
+        paired_row    <= has_spare_partner(raw_view, element_row);
         pause_left    <= next_word[PAUSE_BITS-1:0];
       end
     end else if (issue) begin
       if (row_done) begin
-        op_index <= '0;
-        step     <= step + 1'b1;
-        row      <= order_row(element_word.order, step + 1'b1, stride);
+        op_index   <= '0;
+        step       <= step + 1'b1;
+        row        <= step_row;
+        paired_row <= has_spare_partner(raw_view, step_row);
       end else begin
         op_index <= op_index + 1'b1;
       end
@@ -367,15 +386,55 @@ module tmb_march_seq
     end
   end
 
+  // REPORTED STOP
+  // The status keeps the cause and point of the latest stop of the run, and zero before the first.
+  // A stop whose point lies past the last operation ends the run and reports a point of zero.
+  stop_cause_e reported_cause;
+  logic [ELEMENT_BITS-1:0] reported_element;
+  logic [OP_INDEX_BITS-1:0] reported_op;
+  logic [ROW_BITS-1:0] reported_row;
+  logic entering_stopped;
+  logic entering_done;
+
+  assign entering_stopped = (state == ARRAY_STOPPING && !test.busy)
+      || (state == ARRAY_WAITING && stop_request);
+  assign entering_done = state == ARRAY_RUNNING && at_end && !test.busy;
+
+  always_ff @(posedge clk) begin
+    if (rst || start_accept || (ctrl.clear && state != ARRAY_RUNNING && state != ARRAY_STOPPING)) begin
+      reported_cause <= STOP_NONE;
+      reported_element <= '0;
+      reported_op <= '0;
+      reported_row <= '0;
+    end else begin
+      if (entering_stopped) begin
+        reported_element <= element_index;
+        reported_op <= op_index;
+        reported_row <= ROW_BITS'(row);
+      end
+      if (entering_stopped || state == ARRAY_STOPPED) begin
+        reported_cause <= stop_cause;
+      end
+      if (entering_done && stop_cause != STOP_NONE) begin
+        reported_cause <= stop_cause;
+        reported_element <= '0;
+        reported_op <= '0;
+        reported_row <= '0;
+      end else if (state == ARRAY_DONE && reported_cause != STOP_NONE && stop_cause != STOP_NONE) begin
+        reported_cause <= stop_cause;
+      end
+    end
+  end
+
   // CONTROL OUTPUTS
   // The request rises with the start pulse to save a clock on the way to the scheduler
   assign ctrl.power_request = started || start_accept;
   assign ctrl.state = state;
   assign ctrl.fail_seen = fail_seen;
-  assign ctrl.stop_cause = stop_cause;
-  assign ctrl.stop_element = element_index;
-  assign ctrl.stop_op = op_index;
-  assign ctrl.stop_row = ROW_BITS'(row);
+  assign ctrl.stop_cause = reported_cause;
+  assign ctrl.stop_element = reported_element;
+  assign ctrl.stop_op = reported_op;
+  assign ctrl.stop_row = reported_row;
   assign ctrl.run_cycles = run_cycles;
 
   // TEST OUTPUTS

@@ -17,6 +17,7 @@ module tmb_framer
 );
 
   localparam int RESERVE_BITS = 7;
+  localparam logic [31:0] CRC_INIT_CARRY = crc32_word(CRC_INIT, '0);
   localparam logic [RESERVE_BITS-1:0] ERROR_WORDS = 7'd4;  // sync, route, command and CRC
   localparam route_t ROOT_ROUTE = '{
       broadcast: 1'b0,
@@ -91,8 +92,11 @@ module tmb_framer
   logic route_sync;
   logic command_sync;
   status_e check_status;
-  logic [31:0] crc_seed;
+  logic seed_init;  // registered decode of the route and header states
+  logic header_word;  // registered decode of the header state
   word_t crc_data;
+  logic [31:0] crc_carry;
+  logic [31:0] crc_fresh;
   logic [31:0] crc_step;
   events_t events;
   events_t events_held;
@@ -190,9 +194,12 @@ module tmb_framer
   // CRC
   // The header state reuses the CRC step to restart the sum on the command word when the route
   // word turns out to be a sync word.
-  assign crc_seed = ((state == S_ROUTE) || (state == S_HEADER)) ? CRC_INIT : crc;
-  assign crc_data = (state == S_HEADER) ? word_t'(command) : word_in.data;
-  assign crc_step = crc32_word(crc_seed, crc_data);
+  // The update is linear, so the running sum and the new word go through separate trees and the
+  // seed is chosen after them. This keeps the state decode off the XOR trees.
+  assign crc_data = header_word ? word_t'(command) : word_in.data;
+  assign crc_carry = crc32_word(crc, '0);
+  assign crc_fresh = crc32_word('0, crc_data);
+  assign crc_step = (seed_init ? CRC_INIT_CARRY : crc_carry) ^ crc_fresh;
 
   // CHECK ORDER
   always_comb begin
@@ -410,6 +417,8 @@ module tmb_framer
     if (rst) begin
       state <= S_HUNT;
       resume <= S_HUNT;
+      seed_init <= 1'b0;
+      header_word <= 1'b0;
       scan <= 1'b0;
       keep <= 1'b0;
       open <= 1'b0;
@@ -419,8 +428,10 @@ module tmb_framer
       previous_valid <= 1'b0;
       idle_count <= '0;
     end else begin
-      state  <= state_next;
+      state <= state_next;
       resume <= resume_next;
+      seed_init <= (state_next == S_ROUTE) || (state_next == S_HEADER);
+      header_word <= (state_next == S_HEADER);
 
       // Header words
       if (accept && (state == S_ROUTE)) begin

@@ -25,6 +25,8 @@ module tmb_framer_checker
 
     // INTERNALS
     input logic     [                 3:0] state,
+    input logic                            seed_init,
+    input logic                            header_word,
     input logic                            open,
     input logic                            scan,
     input logic                            accepted,
@@ -40,6 +42,8 @@ module tmb_framer_checker
 );
 
   // Framer state codes
+  localparam logic [3:0] S_ROUTE = 4'd1;
+  localparam logic [3:0] S_HEADER = 4'd3;
   localparam logic [3:0] S_PAYLOAD = 4'd5;
   localparam logic [3:0] S_CRC = 4'd6;
   localparam logic [3:0] S_CHECK = 4'd7;
@@ -158,6 +162,11 @@ module tmb_framer_checker
       (state == S_CHECK) && !accepted && !scan |-> store_rollback && !store_commit && !store_write)
   else $error("tmb_framer: failed command packet not rolled back");
 
+  // REGISTERED STATE DECODES
+  assert property (@(posedge clk) disable iff (rst)
+      seed_init == ((state == S_ROUTE) || (state == S_HEADER)) && header_word == (state == S_HEADER))
+  else $error("tmb_framer: registered CRC selects out of step with the state");
+
   // CUT-THROUGH PACKETS END
   assert property (@(posedge clk) disable iff (rst)
       open |-> (state == S_PAYLOAD) || (state == S_CRC) || (state == S_CHECK))
@@ -203,6 +212,8 @@ bind tmb_framer tmb_framer_checker framer_checker (
     .release_valid(reserve.release_valid),
     .release_words(reserve.release_words),
     .state(state),
+    .seed_init(seed_init),
+    .header_word(header_word),
     .open(open),
     .scan(scan),
     .accepted(events.accepted),

@@ -10,6 +10,9 @@ module tmb_march_seq_checker
     input logic                             stop,
     input logic                             halt,
     input logic                             diagnosis,
+    input logic                             raw_view,
+    input logic         [     ROW_BITS-1:0] row,
+    input logic                             paired_row,
     input logic                             active,
     input logic                             valid,
     input op_kind_e                         kind,
@@ -85,6 +88,10 @@ module tmb_march_seq_checker
   ))
   else $error("tmb_march_seq: stop point moved while stopped");
 
+  // SPARE PARTNER FLAG
+  assert property (@(posedge clk) disable iff (rst) paired_row == (raw_view && ((row >> 1) == '0)))
+  else $error("tmb_march_seq: spare partner flag out of step with the row");
+
   // RUN CYCLES
   assert property (@(posedge clk) disable iff (rst) !start |=> run_cycles >= $past(run_cycles))
   else $error("tmb_march_seq: run cycles went back");
@@ -100,6 +107,9 @@ bind tmb_march_seq tmb_march_seq_checker march_seq_checker (
     .stop(ctrl.stop),
     .halt(fail_fb.halt),
     .diagnosis(diagnosis),
+    .raw_view(raw_view),
+    .row(test.row),
+    .paired_row(paired_row),
     .active(test.active),
     .valid(test.valid),
     .kind(test.kind),
