@@ -189,16 +189,22 @@ module tmb_fail_slot
   end
 
   // FAILING READS AND DROPPED RECORDS
+  // Lost records are added to dropped one clock late to keep the compare result off the adder.
+  logic [1:0] lost_late;
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       fail_reads <= '0;
+      lost_late <= '0;
       dropped <= '0;
     end else begin
       if (any_fail && fail_reads != COUNTER_MAX) begin
         fail_reads <= fail_reads + 1'b1;
       end
-      if (lost != 2'd0) begin
-        dropped <= (dropped > COUNTER_MAX - 16'(lost)) ? COUNTER_MAX : dropped + 16'(lost);
+      lost_late <= lost;
+      if (lost_late != 2'd0) begin
+        dropped <= (dropped > COUNTER_MAX - 16'(lost_late)) ? COUNTER_MAX :
+            dropped + 16'(lost_late);
       end
     end
   end

@@ -162,6 +162,9 @@ module tmb_egress
     logic take;
     logic command_next;
     logic [31:0] crc;
+    logic [31:0] crc_next;
+    word_t crc_word;  // body word still to be folded into crc
+    logic crc_pending;
     logic [RESERVE_BITS-1:0] command_size;
 
     assign flit_command = command_t'(flit.data);
@@ -204,7 +207,7 @@ module tmb_egress
             end
           end
           WRITE_CRC: begin
-            fifo_push_data = ~crc;
+            fifo_push_data = ~crc_next;
             if (!fifo_full[p]) begin
               fifo_push[p] = 1'b1;
               queue_release[p] = 1'b1;
@@ -271,11 +274,25 @@ module tmb_egress
       end
     end
 
+    // CRC
+    // Each body word is folded in one clock after it is taken, so the source select and flush stay
+    // off the CRC logic. The CRC word itself is formed from the folded value.
+    assign crc_next = crc_pending ? tmb_crc_pkg::crc32_word(crc, crc_word) : crc;
+
     always_ff @(posedge clk) begin
+      if (rst) begin
+        crc_pending <= 1'b0;
+      end else begin
+        crc_pending <= (state[p] == WRITE_BODY) && take;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      crc_word <= flit.data;
       if (start_write[p]) begin
         crc <= tmb_crc_pkg::CRC_INIT;
-      end else if (state[p] == WRITE_BODY && take) begin
-        crc <= tmb_crc_pkg::crc32_word(crc, flit.data);
+      end else begin
+        crc <= crc_next;
       end
       if (state[p] == WRITE_BODY && take && command_next) begin
         release_size[p] <= command_size;

@@ -32,6 +32,7 @@ module tmb_power_sched
   localparam int LEVELS = $clog2(ARRAYS);
   localparam int SUM_BITS = WEIGHT_BITS + 1;
   localparam int RANKS_PER_WORD = 4;
+  localparam int EARLY_LEVELS = (LEVELS < 3) ? LEVELS : 3;  // levels compared a clock ahead
 
   typedef logic [WEIGHT_BITS-1:0] weight_t;
   typedef logic [RANK_BITS-1:0] rank_t;
@@ -58,16 +59,23 @@ module tmb_power_sched
 
   // RANKS
   rank_t rank[ARRAYS];
+  rank_t rank_next[ARRAYS];
+
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (rst) begin
+        rank_next[a] = slot_rank_reset(SLOT_BITS'(a));
+      end else if (rank_write && (a / RANKS_PER_WORD == int'(rank_write_index))) begin
+        rank_next[a] = rank_write_data[RANK_BITS*(a%RANKS_PER_WORD)+:RANK_BITS];
+      end else begin
+        rank_next[a] = rank[a];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      for (int a = 0; a < ARRAYS; a++) begin
-        rank[a] <= slot_rank_reset(SLOT_BITS'(a));
-      end
-    end else if (rank_write) begin
-      for (int j = 0; j < RANKS_PER_WORD; j++) begin
-        rank[RANKS_PER_WORD*rank_write_index+j] <= rank_write_data[RANK_BITS*j+:RANK_BITS];
-      end
+    for (int a = 0; a < ARRAYS; a++) begin
+      rank[a] <= rank_next[a];
     end
   end
 
@@ -107,7 +115,7 @@ module tmb_power_sched
   logic [SUM_BITS-1:0] committed;
   logic [ARRAYS-1:0] candidate;
   logic pick_valid;
-  logic [ARRAY_BITS-1:0] pick_index;
+  logic [ARRAYS-1:0] pick_onehot;
   logic budget_evaluate;
 
   assign committed = SUM_BITS'(used) + SUM_BITS'(grant_weight);
@@ -133,8 +141,8 @@ module tmb_power_sched
         grant_pulse  <= '0;
         grant_weight <= '0;
       end else if (pick_valid && !budget_evaluate) begin
-        grant_pulse  <= ARRAYS'(1) << pick_index;
-        grant_weight <= slot_weight(pick_index[SLOT_BITS-1:0]);
+        grant_pulse  <= pick_onehot;
+        grant_weight <= onehot_weight(pick_onehot);
       end
     end
   end
@@ -142,6 +150,9 @@ module tmb_power_sched
   assign grant = grant_pulse;
 
   // Minimum rank over the candidates, ties to the lower array index
+  // The lower levels compare ranks a clock ahead for every pair of arrays that can meet there, and
+  // the winners below select the result. This keeps rank comparators off the one-clock pick path at
+  // a cost of ARRAYS x 2^(level-2) flops per early level.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int NODES_AT_LEVEL = ARRAYS >> level;
     logic [NODES_AT_LEVEL-1:0] node_valid;
@@ -155,28 +166,67 @@ module tmb_power_sched
         assign node_index[a] = ARRAY_BITS'(a);
       end
     end else begin : g_node
+      localparam int HALF = 1 << (level - 1);
+      logic [NODES_AT_LEVEL-1:0] node_right;
+
       for (genvar n = 0; n < NODES_AT_LEVEL; n++) begin : g_pair
-        logic take_right;
-        assign take_right = g_level[level-1].node_valid[2*n+1] &&
-            (!g_level[level-1].node_valid[2*n] ||
-             (g_level[level-1].node_rank[2*n+1] < g_level[level-1].node_rank[2*n]));
+        logic right_better;
+
+        if (level <= EARLY_LEVELS) begin : g_early
+          logic [HALF*HALF-1:0] better_table;  // right array i beats left array j at HALF*i+j
+
+          always_ff @(posedge clk) begin
+            for (int i = 0; i < HALF; i++) begin
+              for (int j = 0; j < HALF; j++) begin
+                better_table[HALF*i+j] <= rank_next[2*HALF*n+HALF+i] < rank_next[2*HALF*n+j];
+              end
+            end
+          end
+
+          if (level == 1) begin : g_single
+            assign right_better = better_table[0];
+          end else begin : g_select
+            logic [2*level-3:0] table_index;
+            assign table_index = {
+              g_level[level-1].node_index[2*n+1][level-2:0],
+              g_level[level-1].node_index[2*n][level-2:0]
+            };
+            assign right_better = better_table[table_index];
+          end
+        end else begin : g_late
+          assign right_better = g_level[level-1].node_rank[2*n+1] < g_level[level-1].node_rank[2*n];
+        end
+
+        assign node_right[n] = g_level[level-1].node_valid[2*n+1] &&
+            (!g_level[level-1].node_valid[2*n] || right_better);
         assign node_valid[n] = g_level[level-1].node_valid[2*n] ||
             g_level[level-1].node_valid[2*n+1];
-        assign node_rank[n] = take_right ? g_level[level-1].node_rank[2*n+1] :
+        assign node_rank[n] = node_right[n] ? g_level[level-1].node_rank[2*n+1] :
             g_level[level-1].node_rank[2*n];
-        assign node_index[n] = take_right ? g_level[level-1].node_index[2*n+1] :
+        assign node_index[n] = node_right[n] ? g_level[level-1].node_index[2*n+1] :
             g_level[level-1].node_index[2*n];
       end
     end
   end
 
   assign pick_valid = g_level[LEVELS].node_valid[0];
-  assign pick_index = g_level[LEVELS].node_index[0];
 
-  // The winner's rank itself is not needed
+  // Grant vector from the choices along each array's path, so no index decode follows the root
+  for (genvar a = 0; a < ARRAYS; a++) begin : g_pick
+    logic [LEVELS-1:0] on_path;
+    for (genvar level = 1; level <= LEVELS; level++) begin : g_step
+      localparam bit RIGHT_SIDE = ((a >> (level - 1)) % 2) == 1;
+      assign on_path[level-1] = g_level[level].g_node.node_right[a>>level] == RIGHT_SIDE;
+    end
+    assign pick_onehot[a] = pick_valid && (&on_path);
+  end
+
+  // The winner's rank and index are not needed past the tree
   // verilator lint_off UNUSEDSIGNAL
   rank_t pick_rank;
-  assign pick_rank = g_level[LEVELS].node_rank[0];
+  logic [ARRAY_BITS-1:0] pick_index;
+  assign pick_rank  = g_level[LEVELS].node_rank[0];
+  assign pick_index = g_level[LEVELS].node_index[0];
   // verilator lint_on UNUSEDSIGNAL
 
   // BUDGET WRITES

@@ -15,6 +15,7 @@ module tmb_fail_capture_checker
     input logic                  spare_record,
     input logic [           1:0] accepted,
     input logic [           1:0] lost,
+    input logic [           1:0] lost_late,
     input logic [COUNT_BITS-1:0] popped,
     input logic [COUNT_BITS-1:0] count,
     input logic [           3:0] reserved,
@@ -77,6 +78,21 @@ module tmb_fail_capture_checker
   assert property (@(posedge clk) disable iff (rst || clear)
       2'(main_record) + 2'(spare_record) == accepted + lost)
   else $error("fail capture: record neither stored nor counted as dropped");
+
+  // DROPPED COUNT
+  assert property (@(posedge clk) disable iff (rst || clear) 1'b1 |=> lost_late == $past(lost))
+  else $error("fail capture: lost records not carried to the counter");
+
+  assert property (@(posedge clk) disable iff (rst || clear) 1'b1 |=> 32'(dropped) == ((32'($past(
+      dropped
+  )) + 32'($past(
+      lost_late
+  )) > 32'(COUNTER_MAX)) ? 32'(COUNTER_MAX) : 32'($past(
+      dropped
+  )) + 32'($past(
+      lost_late
+  ))))
+  else $error("fail capture: dropped counter differs from the lost records");
 
   // DIAGNOSIS MODE
   assert property (@(posedge clk) disable iff (rst || clear) diagnosis |-> lost == 2'd0)
@@ -158,6 +174,7 @@ bind tmb_fail_slot tmb_fail_capture_checker #(
     .spare_record(spare_record),
     .accepted    (accepted),
     .lost        (lost),
+    .lost_late   (lost_late),
     .popped      (clear ? '0 : popped),
     .count       (count),
     .reserved    (reserved),
