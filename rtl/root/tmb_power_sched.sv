@@ -51,7 +51,7 @@ module tmb_power_sched
     weight = '0;
     for (int a = 0; a < ARRAYS; a++) begin
       if (onehot[a]) begin
-        weight = weight | slot_weight(SLOT_BITS'(a));
+        weight = weight | slot_weight(SLOT_BITS'(unsigned'(a)));
       end
     end
     return weight;
@@ -64,7 +64,7 @@ module tmb_power_sched
   always_comb begin
     for (int a = 0; a < ARRAYS; a++) begin
       if (rst) begin
-        rank_next[a] = slot_rank_reset(SLOT_BITS'(a));
+        rank_next[a] = slot_rank_reset(SLOT_BITS'(unsigned'(a)));
       end else if (rank_write && (a / RANKS_PER_WORD == int'(rank_write_index))) begin
         rank_next[a] = rank_write_data[RANK_BITS*(a%RANKS_PER_WORD)+:RANK_BITS];
       end else begin
@@ -122,7 +122,7 @@ module tmb_power_sched
 
   always_comb begin
     for (int a = 0; a < ARRAYS; a++) begin
-      candidate[a] = request[a] && !held[a] && !release_pending[a] && slot_fits[SLOT_BITS'(a)];
+      candidate[a] = request[a] && !held[a] && !release_pending[a] && slot_fits[SLOT_BITS'(unsigned'(a))];
     end
   end
 
@@ -136,7 +136,7 @@ module tmb_power_sched
       phase <= !phase;
       if (!phase) begin
         for (int s = 0; s < SLOTS; s++) begin
-          slot_fits[s] <= (committed + SUM_BITS'(slot_weight(SLOT_BITS'(s))) <= SUM_BITS'(budget));
+          slot_fits[s] <= (committed + SUM_BITS'(slot_weight(SLOT_BITS'(unsigned'(s)))) <= SUM_BITS'(budget));
         end
         grant_pulse  <= '0;
         grant_weight <= '0;
@@ -241,7 +241,7 @@ module tmb_power_sched
   always_comb begin
     slot_requested = '0;
     for (int a = 0; a < ARRAYS; a++) begin
-      slot_requested[SLOT_BITS'(a)] = slot_requested[SLOT_BITS'(a)] | request[a];
+      slot_requested[SLOT_BITS'(unsigned'(a))] = slot_requested[SLOT_BITS'(unsigned'(a))] | request[a];
     end
   end
 
@@ -263,7 +263,7 @@ module tmb_power_sched
         budget_pending <= 1'b1;
         budget_new <= budget_write_value;
         for (int s = 0; s < SLOTS; s++) begin
-          slot_too_heavy[s] <= (slot_weight(SLOT_BITS'(s)) > budget_write_value);
+          slot_too_heavy[s] <= (slot_weight(SLOT_BITS'(unsigned'(s))) > budget_write_value);
         end
       end else if (budget_evaluate) begin
         budget_pending <= 1'b0;
