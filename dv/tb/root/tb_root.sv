@@ -63,6 +63,8 @@ module tb_root;
     end
   end
 
+  logic capture_strobe;
+
   tmb_root_ctrl u (
       .clk,
       .rst,
@@ -79,6 +81,9 @@ module tb_root;
       .repair_response,
       .repair_status,
       .repair_data,
+      .scan_quiet     (1'b1),
+      .scan_idle      ({NODES{1'b1}}),
+      .capture_strobe (capture_strobe),
       .port_counters,
       .stale_drops,
       .merge_entries,
@@ -291,9 +296,19 @@ module tb_root;
     repeat (10) @(posedge clk);
     check(weight_used == 0 && granted == 0, "released");
 
-    // Capture is not present yet
-    send(OP_SCAN_CAPTURE, none, -1, PORT_TAP, 2'd3);
-    check(status_of() == ST_NOT_SUPPORTED && rsp.size() == 2, "scan capture not supported");
+    // Capture with every scan packet back and every node idle gives one strobe
+    fork
+      begin
+        int strobes = 0;
+        repeat (200) begin
+          @(posedge clk);
+          if (capture_strobe) strobes++;
+        end
+        check(strobes == 1, "one capture strobe");
+      end
+      send(OP_SCAN_CAPTURE, none, -1, PORT_TAP, 2'd3);
+    join
+    check(status_of() == ST_OK && rsp.size() == 2, "scan capture answered");
 
     // Repair and fuse commands go to the repair controller, and reloads wait for idle arrays
     for (int i = 0; i < 5; i++) begin
