@@ -2,3 +2,4 @@
 -f rtl/design.f
 -f dv/ram/ram.f
 -f rtl/sva/sva.f
+-f dv/fuse/fuse.f

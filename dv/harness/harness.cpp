@@ -451,21 +451,21 @@ void Harness::drop_port_in() {
   eval();
 }
 
-std::optional<Packet> Harness::wait_response(uint64_t max_cycles) {
+std::optional<wire::Packet> Harness::wait_response(uint64_t max_cycles) {
   auto& packets = port_out_.packets();
   if (!wait_until([&packets] { return !packets.empty(); }, max_cycles)) return std::nullopt;
-  Packet packet = packets.front();
+  wire::Packet packet = packets.front();
   packets.pop_front();
   return packet;
 }
 
-Packet Harness::transact(const Packet& request, uint64_t max_cycles) {
+wire::Packet Harness::transact(const wire::Packet& request, uint64_t max_cycles) {
   send(request);
-  std::optional<Packet> response = wait_response(max_cycles);
+  std::optional<wire::Packet> response = wait_response(max_cycles);
   require(response.has_value(), "no response to " + request.describe() + " within " +
                                     std::to_string(max_cycles) + " cycles");
   require(response->seq() == request.seq() &&
-              response->opcode() == (request.opcode() | kResponseBit),
+              response->opcode() == (request.opcode() | wire::kResponseBit),
           "response " + response->describe() + " does not answer " + request.describe());
   return *response;
 }

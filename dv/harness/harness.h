@@ -64,7 +64,7 @@ struct HarnessOptions {
 class PortDriver {
  public:
   void send(const std::vector<uint32_t>& words) { queue_.insert(queue_.end(), words.begin(), words.end()); }
-  void send(const Packet& packet) { send(packet.words()); }
+  void send(const wire::Packet& packet) { send(packet.words()); }
   void clear() { queue_.clear(); }
   bool idle() const { return queue_.empty(); }
   size_t pending() const { return queue_.size(); }
@@ -84,7 +84,7 @@ class PortDriver {
 // Parallel test port output with random backpressure and packet checking
 class ResponseMonitor {
  public:
-  std::deque<Packet>& packets() { return assembler_.packets(); }
+  std::deque<wire::Packet>& packets() { return assembler_.packets(); }
   uint64_t words_received() const { return words_received_; }
   uint64_t truncated() const { return truncated_; }
   bool busy() const { return assembler_.busy(); }
@@ -93,7 +93,7 @@ class ResponseMonitor {
 
  private:
   friend class Harness;
-  PacketAssembler assembler_;
+  wire::PacketAssembler assembler_;
   bool ready_ = false;
   uint64_t words_received_ = 0;
   uint64_t truncated_ = 0;
@@ -154,10 +154,10 @@ class Harness {
   // PARALLEL PORT
   PortDriver& port_in() { return port_in_; }
   ResponseMonitor& port_out() { return port_out_; }
-  void send(const Packet& packet) { port_in_.send(packet); }
+  void send(const wire::Packet& packet) { port_in_.send(packet); }
   void drop_port_in();  // forgets queued words and lowers port_in_valid at once
-  std::optional<Packet> wait_response(uint64_t max_cycles);
-  Packet transact(const Packet& request, uint64_t max_cycles = 20000);  // send, wait, match seq
+  std::optional<wire::Packet> wait_response(uint64_t max_cycles);
+  wire::Packet transact(const wire::Packet& request, uint64_t max_cycles = 20000);  // send, wait, match seq
   uint8_t next_seq() { return parallel_seq_++; }   // the parallel port's sequence counter
   void set_next_seq(uint8_t seq) { parallel_seq_ = seq; }
 

@@ -5,7 +5,7 @@
 #include <cstdio>
 #include <sstream>
 
-namespace tmb {
+namespace tmb::wire {
 
 // ROUTE AND COMMAND WORDS
 
@@ -205,4 +205,4 @@ bool PacketAssembler::abort() {
   return dropped;
 }
 
-}  // namespace tmb
+}  // namespace tmb::wire

@@ -6,7 +6,8 @@
 #include <string>
 #include <vector>
 
-namespace tmb {
+// Packets as words on a port. The reference model has its own packet type in namespace tmb.
+namespace tmb::wire {
 
 // PACKET CONSTANTS
 constexpr uint32_t kSyncWord = 0x7E4DB15Au;
@@ -148,6 +149,6 @@ class PacketAssembler {
   std::vector<std::string> errors_;
 };
 
-}  // namespace tmb
+}  // namespace tmb::wire
 
 #endif

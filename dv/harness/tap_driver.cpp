@@ -194,14 +194,14 @@ bool TapDriver::send_words(const std::vector<uint32_t>& words, int max_scans) {
   return true;
 }
 
-bool TapDriver::send(const Packet& packet, int max_scans) {
+bool TapDriver::send(const wire::Packet& packet, int max_scans) {
   return send_words(packet.words(), max_scans);
 }
 
-std::optional<Packet> TapDriver::wait_response(int max_scans) {
+std::optional<wire::Packet> TapDriver::wait_response(int max_scans) {
   for (int scan = 0; scan <= max_scans; ++scan) {
     if (!assembler_.packets().empty()) {
-      Packet packet = assembler_.packets().front();
+      wire::Packet packet = assembler_.packets().front();
       assembler_.packets().pop_front();
       return packet;
     }

@@ -55,11 +55,11 @@ class TapDriver {
   // A captured response word goes to the response assembler unless collect is false
   PacketScan packet_scan(bool in_valid, uint32_t word, bool collect = true);
   // Sends every word, repeating a word until a scan captures in_ready; false after max_scans
-  bool send(const Packet& packet, int max_scans = 20000);
+  bool send(const wire::Packet& packet, int max_scans = 20000);
   bool send_words(const std::vector<uint32_t>& words, int max_scans = 20000);
   // Shifts idle words until a whole response has arrived
-  std::optional<Packet> wait_response(int max_scans = 2000);
-  std::deque<Packet>& packets() { return assembler_.packets(); }
+  std::optional<wire::Packet> wait_response(int max_scans = 2000);
+  std::deque<wire::Packet>& packets() { return assembler_.packets(); }
   const std::vector<std::string>& errors() const { return assembler_.errors(); }
   uint8_t next_seq() { return seq_++; }
   void set_next_seq(uint8_t seq) { seq_ = seq; }
@@ -88,7 +88,7 @@ class TapDriver {
   uint64_t tck_cycles_ = 0;
   uint64_t refused_ = 0;
   uint8_t seq_ = 0;
-  PacketAssembler assembler_;
+  wire::PacketAssembler assembler_;
 };
 
 }  // namespace tmb

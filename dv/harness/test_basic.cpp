@@ -7,8 +7,8 @@
 #include "test_registry.h"
 
 using tmb::Harness;
-using tmb::Packet;
-using tmb::Route;
+using tmb::wire::Packet;
+using tmb::wire::Route;
 
 namespace {
 
@@ -30,11 +30,11 @@ void boot(Harness& harness) {
 
 // Checks a node response to a NOP: route names the node, two zero words
 void check_nop_response(Harness& harness, const Packet& response, uint32_t node, uint8_t seq) {
-  harness.check(response.opcode() == (tmb::kOpNop | tmb::kResponseBit),
+  harness.check(response.opcode() == (tmb::wire::kOpNop | tmb::wire::kResponseBit),
                 "NOP answered with " + response.describe());
   harness.check(response.seq() == seq, "NOP seq " + std::to_string(seq) + " answered with seq " +
                                            std::to_string(response.seq()));
-  harness.check(response.status() == tmb::kStatusOk, "NOP status " + response.describe());
+  harness.check(response.status() == tmb::wire::kStatusOk, "NOP status " + response.describe());
   harness.check(!response.route.broadcast && response.route.dest == node &&
                     response.route.node_mask == 0 && response.route.slot_mask == 0 &&
                     response.route.reserved == 0,
@@ -53,10 +53,10 @@ void check_nop_response(Harness& harness, const Packet& response, uint32_t node,
 // Checks a ROOT_STATUS response after a clean boot
 void check_root_status(Harness& harness, const Packet& response, uint8_t seq) {
   const tmb::BuildInfo& build = harness.build();
-  harness.check(response.opcode() == (tmb::kOpRootStatus | tmb::kResponseBit) &&
-                    response.seq() == seq && response.status() == tmb::kStatusOk,
+  harness.check(response.opcode() == (tmb::wire::kOpRootStatus | tmb::wire::kResponseBit) &&
+                    response.seq() == seq && response.status() == tmb::wire::kStatusOk,
                 "ROOT_STATUS answered with " + response.describe());
-  harness.check(!response.route.broadcast && response.route.dest == tmb::kDestRoot &&
+  harness.check(!response.route.broadcast && response.route.dest == tmb::wire::kDestRoot &&
                     response.route.node_mask == 0 && response.route.slot_mask == 0 &&
                     response.route.reserved == 0,
                 "ROOT_STATUS response route " + hex(response.route.encode()));
@@ -149,7 +149,7 @@ TMB_TEST(tap_packet_not_ready_in_reset, 400000) {
   harness.power_up();
 
   // Booting: PACKET refuses words
-  tmb::TapDriver::PacketScan scan = tap.packet_scan(true, tmb::kSyncWord);
+  tmb::TapDriver::PacketScan scan = tap.packet_scan(true, tmb::wire::kSyncWord);
   harness.check(!scan.in_ready || harness.boot_done(), "PACKET in_ready high while booting");
   harness.require(harness.wait_boot(kBootCycles), "boot_done not high within " +
                                                       std::to_string(kBootCycles) + " cycles");
@@ -157,7 +157,7 @@ TMB_TEST(tap_packet_not_ready_in_reset, 400000) {
   // Core reset: PACKET refuses words until boot is done again
   harness.set_rst_n(false);
   harness.step(10);
-  scan = tap.packet_scan(true, tmb::kSyncWord);
+  scan = tap.packet_scan(true, tmb::wire::kSyncWord);
   harness.check(!scan.in_ready, "PACKET in_ready high while rst_n is low");
   harness.set_rst_n(true);
   while (!harness.boot_done()) {
@@ -170,7 +170,7 @@ TMB_TEST(tap_packet_not_ready_in_reset, 400000) {
 
   // Words refused above were discarded, so a fresh packet from seq 0 works
   tap.reset_tms();
-  const Packet request = Packet::request(tmb::kOpNop, tap.next_seq(), Route::node(0));
+  const Packet request = Packet::request(tmb::wire::kOpNop, tap.next_seq(), Route::node(0));
   harness.require(tap.send(request), "PACKET never accepted the NOP");
   std::optional<Packet> response = tap.wait_response();
   harness.require(response.has_value(), "no TAP response to NOP");
@@ -186,7 +186,7 @@ TMB_TEST(tap_packet_not_ready_in_reset, 400000) {
 
 TMB_TEST(smoke_parallel, 400000) {
   boot(harness);
-  const Packet request = Packet::request(tmb::kOpNop, harness.next_seq(), Route::node(0));
+  const Packet request = Packet::request(tmb::wire::kOpNop, harness.next_seq(), Route::node(0));
   harness.send(request);
   std::optional<Packet> response = harness.wait_response(20000);
   harness.require(response.has_value(), "no response to " + request.describe());
@@ -198,7 +198,7 @@ TMB_TEST(smoke_parallel, 400000) {
 
 TMB_TEST(smoke_root_status, 400000) {
   boot(harness);
-  const Packet request = Packet::request(tmb::kOpRootStatus, harness.next_seq(), Route::root());
+  const Packet request = Packet::request(tmb::wire::kOpRootStatus, harness.next_seq(), Route::root());
   check_root_status(harness, harness.transact(request), request.seq());
   harness.step(5000);
 }
@@ -208,7 +208,7 @@ TMB_TEST(smoke_every_node, 800000) {
   harness.port_out().ready = 0.5;
   const int nodes = harness.build().nodes;
   for (int node = 0; node < nodes; ++node) {
-    harness.send(Packet::request(tmb::kOpNop, harness.next_seq(), Route::node(node)));
+    harness.send(Packet::request(tmb::wire::kOpNop, harness.next_seq(), Route::node(node)));
   }
   // Nodes answer in any order, each exactly once
   std::set<uint32_t> answered;
@@ -232,7 +232,7 @@ TMB_TEST(reset_core_mid_packet, 800000) {
 
   // Core reset after part of a packet went in
   harness.port_in().gap = 0.0;
-  harness.send(Packet::request(tmb::kOpNop, harness.next_seq(), Route::node(0)));
+  harness.send(Packet::request(tmb::wire::kOpNop, harness.next_seq(), Route::node(0)));
   harness.require(harness.wait_until([&] { return harness.port_in().words_sent() >= 2; }, 1000),
                   "parallel port took no words");
   harness.set_rst_n(false);
@@ -243,7 +243,7 @@ TMB_TEST(reset_core_mid_packet, 800000) {
   harness.port_in().gap = 0.25;
   harness.set_rst_n(true);
   harness.set_next_seq(0);
-  const Packet request = Packet::request(tmb::kOpNop, harness.next_seq(), Route::node(0));
+  const Packet request = Packet::request(tmb::wire::kOpNop, harness.next_seq(), Route::node(0));
   harness.send(request);
   harness.require(harness.wait_boot(kBootCycles), "boot_done not high after core reset");
   std::optional<Packet> response = harness.wait_response(40000);
@@ -261,7 +261,7 @@ TMB_TEST(reset_tap_during_parallel_traffic, 1500000) {
   const int count = 12;
   std::vector<Packet> requests;
   for (int index = 0; index < count; ++index) {
-    requests.push_back(Packet::request(tmb::kOpNop, harness.next_seq(),
+    requests.push_back(Packet::request(tmb::wire::kOpNop, harness.next_seq(),
                                        Route::node(index % harness.build().nodes)));
     harness.send(requests.back());
   }
@@ -270,7 +270,7 @@ TMB_TEST(reset_tap_during_parallel_traffic, 1500000) {
 
   // TAP access right after the reset: IDCODE, then a packet from seq 0
   harness.check(tap.shift_dr(0, 32) == kSpecIdcode, "IDCODE right after trst_n");
-  const Packet tap_request = Packet::request(tmb::kOpNop, tap.next_seq(), Route::node(0));
+  const Packet tap_request = Packet::request(tmb::wire::kOpNop, tap.next_seq(), Route::node(0));
   harness.require(tap.send(tap_request), "PACKET never accepted the NOP after trst_n");
 
   // Every parallel packet answered exactly once; nodes answer in any order
@@ -295,14 +295,14 @@ TMB_TEST(reset_tap_mid_packet, 1500000) {
   boot(harness);
 
   // Sync and route go in, then a TAP reset while the framer waits for the command word
-  const Packet partial = Packet::request(tmb::kOpNop, tap.next_seq(), Route::node(0));
+  const Packet partial = Packet::request(tmb::wire::kOpNop, tap.next_seq(), Route::node(0));
   const std::vector<uint32_t> words = partial.words();
   harness.require(tap.send_words({words[0], words[1]}), "PACKET refused the first words");
   harness.step(300);
   tap.reset_pin(harness.random_range(5000, 60000));
 
   // The first scan after the reset carries a whole packet from seq 0
-  const Packet request = Packet::request(tmb::kOpNop, tap.next_seq(), Route::node(0));
+  const Packet request = Packet::request(tmb::wire::kOpNop, tap.next_seq(), Route::node(0));
   harness.check(request.seq() == 0, "TAP sequence does not restart at 0");
   harness.require(tap.send(request), "PACKET never accepted the NOP after trst_n");
   std::optional<Packet> response = tap.wait_response();
@@ -311,8 +311,8 @@ TMB_TEST(reset_tap_mid_packet, 1500000) {
 
   // The dropped packet is counted once, and nothing else went wrong on the TAP port
   const Packet counters = harness.transact(
-      Packet::request(tmb::kOpReadCounters, harness.next_seq(), Route::root()));
-  harness.require(counters.status() == tmb::kStatusOk && counters.payload.size() == 20,
+      Packet::request(tmb::wire::kOpReadCounters, harness.next_seq(), Route::root()));
+  harness.require(counters.status() == tmb::wire::kStatusOk && counters.payload.size() == 20,
                   "READ_COUNTERS: " + counters.describe());
   const char* names[] = {"accepted",   "hunt_discards", "crc_errors", "header_errors", "seq_errors",
                          "duplicates", "addr_errors",   "timeouts",   "reset_drops"};
@@ -333,10 +333,10 @@ TMB_TEST(reset_core_tap_in_flight, 2000000) {
   // An ECHO whose response waits in the crossing, and half of a second packet
   std::vector<uint32_t> payload;
   for (int index = 0; index < 16; ++index) payload.push_back(static_cast<uint32_t>(harness.random()()));
-  const Packet echo = Packet::request(tmb::kOpEcho, tap.next_seq(), Route::node(0), payload);
+  const Packet echo = Packet::request(tmb::wire::kOpEcho, tap.next_seq(), Route::node(0), payload);
   harness.require(tap.send(echo), "PACKET refused the ECHO");
   harness.step(500);
-  const Packet second = Packet::request(tmb::kOpNop, tap.next_seq(), Route::node(0));
+  const Packet second = Packet::request(tmb::wire::kOpNop, tap.next_seq(), Route::node(0));
   const std::vector<uint32_t> words = second.words();
   harness.require(tap.send_words({words[0], words[1], words[2]}), "PACKET refused the NOP words");
 
@@ -361,7 +361,7 @@ TMB_TEST(reset_core_tap_in_flight, 2000000) {
 
   // A new session from seq 0 gets exactly its own response
   tap.set_next_seq(0);
-  const Packet request = Packet::request(tmb::kOpNop, tap.next_seq(), Route::node(0));
+  const Packet request = Packet::request(tmb::wire::kOpNop, tap.next_seq(), Route::node(0));
   harness.require(tap.send(request), "PACKET refused the NOP after the core reset");
   std::optional<Packet> response = tap.wait_response();
   harness.require(response.has_value(), "no TAP response after the core reset");
@@ -418,13 +418,13 @@ TMB_TEST(march_stuck_at, 600000) {
       6, element(0, {w0}), element(0, {r0, w1}), element(0, {r1, w0}),
       element(1, {r0, w1}), element(1, {r1, w0}), element(0, {r0})};
   Packet response = harness.transact(
-      Packet::request(tmb::kOpConfigAlg, harness.next_seq(), Route::node(0), algorithm));
-  harness.require(response.status() == tmb::kStatusOk, "CONFIG_ALG: " + response.describe());
+      Packet::request(tmb::wire::kOpConfigAlg, harness.next_seq(), Route::node(0), algorithm));
+  harness.require(response.status() == tmb::wire::kStatusOk, "CONFIG_ALG: " + response.describe());
 
   // Diagnosis mode, raw view, solid background
-  response = harness.transact(Packet::request(tmb::kOpStart, harness.next_seq(),
+  response = harness.transact(Packet::request(tmb::wire::kOpStart, harness.next_seq(),
                                               Route::node(0, 1u << slot), {0x3, 0}));
-  harness.require(response.status() == tmb::kStatusOk, "START: " + response.describe());
+  harness.require(response.status() == tmb::wire::kStatusOk, "START: " + response.describe());
   harness.check(response.payload.size() == 2 && response.payload[0] == (1u << slot) &&
                     response.payload[1] == 1,
                 "START flag and count words: " + response.describe());
@@ -435,7 +435,7 @@ TMB_TEST(march_stuck_at, 600000) {
   for (int poll = 0;; ++poll) {
     harness.require(poll < 100, "slot " + std::to_string(slot) + " never reached DONE");
     status = harness.transact(
-        Packet::request(tmb::kOpReadStatus, harness.next_seq(), Route::node(0)));
+        Packet::request(tmb::wire::kOpReadStatus, harness.next_seq(), Route::node(0)));
     harness.require(status.payload.size() == 21, "READ_STATUS length " + status.describe());
     if ((status.payload[status_word] & 7) == 5) break;
     harness.step(1000);
@@ -450,9 +450,9 @@ TMB_TEST(march_stuck_at, 600000) {
                 "failing columns " + std::to_string(status.payload[status_word + 3] & 0xFFFF));
 
   // Two records: r1 of elements 2 and 4 on the stuck row
-  response = harness.transact(Packet::request(tmb::kOpReadFail, harness.next_seq(),
+  response = harness.transact(Packet::request(tmb::wire::kOpReadFail, harness.next_seq(),
                                               Route::node(0, 1u << slot), {0}));
-  harness.require(response.status() == tmb::kStatusOk && !response.payload.empty(),
+  harness.require(response.status() == tmb::wire::kStatusOk && !response.payload.empty(),
                   "READ_FAIL: " + response.describe());
   harness.check((response.payload[0] & 0xF) == 2 && ((response.payload[0] >> 4) & 0xF) == 2 &&
                     ((response.payload[0] >> 8) & 0xFFFF) == 0,
@@ -505,10 +505,10 @@ TMB_TEST(openocd_packet, 40000000) {
   const std::vector<uint32_t> request = openocd_words(output, "request");
   const std::vector<uint32_t> response = openocd_words(output, "response");
   harness.require(request.size() == 4, "no request words from OpenOCD");
-  harness.check(tmb::packet_crc({request[1], request[2]}) == request[3],
+  harness.check(tmb::wire::packet_crc({request[1], request[2]}) == request[3],
                 "the script's request CRC differs from zlib's");
   harness.require(response.size() >= 4, "no response words from OpenOCD");
-  tmb::PacketAssembler assembler;
+  tmb::wire::PacketAssembler assembler;
   for (uint32_t word : response) assembler.push(word, harness.cycle());
   for (const std::string& error : assembler.errors()) harness.check(false, "OpenOCD response: " + error);
   harness.require(assembler.packets().size() == 1, "OpenOCD response is not one packet");

@@ -85,6 +85,22 @@ module tmb_harness_top
     end
   end
 
+  // FUSE MACRO
+  // The model answers the fuse pins, so the harness-top inputs of the same name are not used.
+  logic fuse_model_data;
+  logic fuse_model_busy;
+  logic unused_fuse_inputs;
+
+  assign unused_fuse_inputs = ^{fuse_data_in, fuse_busy};
+
+  tmb_fuse_model fuse_model (
+      .fuse_clk     (fuse_clk),
+      .fuse_select  (fuse_select),
+      .fuse_data_out(fuse_data_out),
+      .fuse_data_in (fuse_model_data),
+      .fuse_busy    (fuse_model_busy)
+  );
+
   // DEVICE UNDER TEST
   tmb_top u_top (
       .clk            (clk),
@@ -115,8 +131,8 @@ module tmb_harness_top
       .fuse_clk       (fuse_clk),
       .fuse_select    (fuse_select),
       .fuse_data_out  (fuse_data_out),
-      .fuse_data_in   (fuse_data_in),
-      .fuse_busy      (fuse_busy),
+      .fuse_data_in   (fuse_model_data),
+      .fuse_busy      (fuse_model_busy),
       .boot_done      (boot_done),
       .boot_error     (boot_error),
       .irq_done       (irq_done),

@@ -3,16 +3,19 @@ TEST_TARGETS += test-top
 
 TOP_BUILD := $(BUILD)/top
 TOP_SUITE ?= dv/tests/cases/top_ci.txt
+TOP_LONG_SUITE ?= dv/tests/cases/top_long.txt
+TOP_KNOWN ?= dv/tests/cases/known_failing.txt
 TOP_TIMEOUT ?= 900
+TOP_JOBS ?= $(shell nproc)
 TOP_SOURCES := $(abspath $(wildcard dv/harness/*.cpp) dv/ram/sram_model.cpp dv/ram/sram_registry.cpp \
-                 $(wildcard dv/tests/top/*.cpp))
-TOP_DEPENDS := $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/ram/*.h dv/tests/top/*.h) \
+                 $(wildcard dv/model/*.cpp) $(wildcard dv/tests/top/*.cpp))
+TOP_DEPENDS := $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/ram/*.h dv/model/*.h dv/tests/top/*.h) include/tmb_regs.h \
                $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv dv/ram/*.sv dv/ram/ram.f) \
                dv/harness/tmb_harness_top.sv dv/tb/top/bench.mk
-TOP_CFLAGS := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/ram -DTMB_CHECK_DPI
+TOP_CFLAGS := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/ram -I$(CURDIR)/dv/model -I$(CURDIR)/include -DTMB_CHECK_DPI
 TOP_TRACE ?=
 
-.PHONY: build-top-large build-top-small test-top
+.PHONY: build-top-large build-top-small test-top test-top-long
 
 build-top-large: $(TOP_BUILD)/large/Vtmb_harness_top
 build-top-small: $(TOP_BUILD)/small/Vtmb_harness_top
@@ -28,20 +31,21 @@ $(TOP_BUILD)/sram_model_test: dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp d
 	mkdir -p $(TOP_BUILD)
 	$(CXX) -std=c++17 -O2 -Wall -o $@ dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp
 
-# Runs the SRAM model's own test and the list on both builds, then sums the counts
-test-top: $(TOP_BUILD)/sram_model_test build-top-large build-top-small
-	@passed=0; failed=0; status=0; \
-	for run in model large small; do \
-	  log=$(TOP_BUILD)/$$run.log; \
+# Runs a list on both builds, then sums the counts. Tests in the known-failure list are reported as
+# XFAIL or XPASS and do not fail the target.
+define top_suite
+	@passed=0; failed=0; known=0; surprise=0; status=0; \
+	for run in $(2) large small; do \
+	  log=$(TOP_BUILD)/$(1)-$$run.log; \
 	  if [ $$run = model ]; then \
 	    $(TOP_BUILD)/sram_model_test >$$log 2>&1 || status=1; \
 	  else \
 	    mkdir -p $(TOP_BUILD)/$$run/logs; \
-	    $(TOP_BUILD)/$$run/Vtmb_harness_top --build $$run --suite $(TOP_SUITE) \
+	    $(TOP_BUILD)/$$run/Vtmb_harness_top --build $$run --suite $(3) --known $(TOP_KNOWN) --jobs $(TOP_JOBS) \
 	      --timeout $(TOP_TIMEOUT) --log-dir $(TOP_BUILD)/$$run/logs \
 	      --openocd-dir $(CURDIR)/dv/openocd >$$log 2>&1 || status=1; \
 	  fi; \
-	  grep -E '^(PASS|FAIL) ' $$log | sed "s/^/$$run: /"; \
+	  grep -E '^(PASS|FAIL|XPASS|XFAIL) ' $$log | sed "s/^/$$run: /"; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  if [ -z "$$line" ]; then \
 	    echo "$$run: no closing count, see $$log"; tail -n 20 $$log; failed=$$((failed + 1)); status=1; \
@@ -49,6 +53,20 @@ test-top: $(TOP_BUILD)/sram_model_test build-top-large build-top-small
 	    passed=$$((passed + $${line%% passed*})); \
 	    rest=$${line#* passed, }; failed=$$((failed + $${rest%% failed*})); \
 	  fi; \
+	  kline=$$(grep -E '^[0-9]+ known failures, [0-9]+ known-failing tests passed$$' $$log | tail -n 1); \
+	  if [ -n "$$kline" ]; then \
+	    known=$$((known + $${kline%% known failures*})); \
+	    rest=$${kline#* known failures, }; surprise=$$((surprise + $${rest%% known-failing*})); \
+	  fi; \
 	done; \
+	echo "$$known known failures, $$surprise known-failing tests passed"; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
+endef
+
+test-top: $(TOP_BUILD)/sram_model_test build-top-large build-top-small
+	$(call top_suite,ci,model,$(TOP_SUITE))
+
+# Runs past a minute each, outside CI
+test-top-long: build-top-large build-top-small
+	$(call top_suite,long,,$(TOP_LONG_SUITE))

@@ -1,0 +1,203 @@
+#ifndef TMB_MODEL_BRIDGE_H
+#define TMB_MODEL_BRIDGE_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <optional>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "tap_driver.h"
+#include "tmb_model.h"
+
+namespace tmb {
+
+constexpr int kParallel = 0;
+constexpr int kTapPort = 1;
+
+// PACKET CONVERSION AT THE HARNESS BOUNDARY
+Packet from_wire(const wire::Packet& packet, int port);
+
+// MEMORY OF THE REFERENCE MODEL
+// A copy of the harness's SRAM model of one RAM. Model time counts operations from the copy, so the
+// harness cycle of an operation is the copy's cycle plus the operations before it. Stalls, stops and
+// power waits are not seen, which is why retention tests keep far from their thresholds.
+class SramMemory : public ArrayMemory {
+ public:
+  SramMemory(int depth, int width);
+  void load(const SramModel& source, int64_t offset);
+  Bits read(int row, uint64_t time) override;
+  void write(int row, const Bits& data, uint64_t time) override;
+  Bits read_during_write(int row, const Bits& data, uint64_t time) override;
+  SramModel& sram() { return *sram_; }
+
+ private:
+  uint64_t cycle(uint64_t time) const;
+
+  std::unique_ptr<SramModel> sram_;
+  int64_t offset_ = 0;
+};
+
+Bits to_bits(const RowBits& row);
+RowBits to_row(const Bits& bits);
+
+// What the testbench learned about one array from the design, beyond the model's own state
+struct ArrayWatch {
+  bool exact_stop_seen = false;  // the design stopped where the model's address breakpoint did
+  uint32_t exact_cause = 0;      // the cause it reported at the latest such stop
+  bool stop_command = false;     // a STOP was accepted since the last START or RESUME
+  bool stop_counted = false;     // the current stop decided by timing was counted
+  bool latest_timing = false;    // the latest stop of the run was decided by timing
+  int timing_stops = 0;          // stops decided by timing in this run
+  int exact_stops = 0;           // address breakpoint stops in this run
+  uint32_t last_cause = 0;       // of the latest timing stop
+  uint32_t last_point[3] = {0, 0, 0};  // element, operation, row of that stop
+  bool done_seen = false;
+  uint64_t done_cycle = 0;       // cycle of the READ_STATUS that first showed DONE
+  uint32_t run_cycles = 0;       // run cycles reported with DONE
+  uint64_t start_queued = 0;     // cycle the START was queued
+  std::map<size_t, bool> returned;  // FIFO stream positions returned by READ_FAIL
+};
+
+// A packet sent by the bridge and not yet answered
+struct Outstanding {
+  int port = 0;
+  bool framer_error = false;  // the framer answers it with an error
+  Packet request;             // accepted request, or the error response for framer errors
+  bool executed = false;
+  Packet prediction;
+  std::set<int> nodes;        // nodes it acts on (every node for a root command)
+  uint64_t queued = 0;
+  std::map<int, std::pair<SramModel, SramModel>> snapshots;  // START: array contents when queued
+  std::vector<bool> stopped_before;  // STOP: the model's timing stops before it
+  size_t fifo_base = 0;              // READ_FAIL: stream position of its first record
+};
+
+struct Received {
+  Packet packet;
+  uint64_t cycle = 0;
+};
+
+// Connects the reference model to the harness. Every word sent through the bridge also goes to the
+// model's framer, and a request executes in the model as soon as the framer accepts it, in the order
+// the words were sent. Every response that the design returns is matched with its request and
+// compared with the prediction, and the arrays of the model use copies of the harness's SRAM models.
+class ModelBridge {
+ public:
+  explicit ModelBridge(Harness& harness);
+  ModelBridge(const ModelBridge&) = delete;
+  ModelBridge& operator=(const ModelBridge&) = delete;
+
+  Harness& harness;
+  Model& model() { return *model_; }
+  const BuildConfig& build() const { return build_; }
+  TapDriver& tap() { return harness.tap(); }
+  ArrayModel& array(int index) { return *model_->nodes[index / 4]->arrays[index % 4]; }
+  ArrayWatch& watch(int index) { return watches_.at(index); }
+
+  // RESETS
+  void power_up(bool wait_for_boot = true);
+  void core_reset_assert();    // rst_n low; expectations and the model are dropped
+  void core_reset_release();   // rst_n high; a fresh model, both ports restart at sequence 0
+  void tap_reset_pin();
+  void tap_reset_tms();
+  bool wait_boot(uint64_t max_cycles = 200000);
+
+  // SENDING
+  uint8_t next_seq(int port) { return seq_[port]++; }
+  uint8_t peek_seq(int port) const { return seq_[port]; }
+  void set_next_seq(int port, uint8_t seq) { seq_[port] = seq; }
+  // The sequence number the model's framer expects next, which garbage cannot move
+  uint8_t framer_seq(int port) const { return static_cast<uint8_t>(model_->framers[port].expected_seq); }
+  void follow_framer(int port) { seq_[port] = framer_seq(port); }
+  Packet request(uint32_t route, uint32_t opcode, std::vector<uint32_t> payload = {}, int port = kParallel);
+  void send(const Packet& packet, int port = kParallel);
+  void send_words(const std::vector<uint32_t>& words, int port = kParallel);
+  // The idle limit, checked by the model for a pause of the given length on a port
+  void idle(int port, uint64_t cycles);
+
+  // RECEIVING
+  // The checked response to (opcode, seq) on a port; fails the test when it does not come
+  Packet wait(int port, uint32_t opcode, uint8_t seq, uint64_t max_cycles = 60000);
+  Packet wait(const Packet& request, uint64_t max_cycles = 60000) {
+    return wait(request.port, request.opcode(), static_cast<uint8_t>(request.seq()), max_cycles);
+  }
+  Packet command(uint32_t route, uint32_t opcode, std::vector<uint32_t> payload = {}, int port = kParallel,
+                 uint64_t max_cycles = 60000);
+  // As wait, but a missing response is recorded as an error and forgotten, and the test goes on
+  std::optional<Packet> expect(const Packet& request, uint64_t max_cycles = 60000);
+  // Waits until every response of the port has come; TAP responses are fetched with idle scans
+  bool settle(int port, uint64_t max_cycles = 200000);
+  bool settle_all(uint64_t max_cycles = 200000);
+  size_t outstanding(int port) const { return outstanding_[port].size(); }
+  // Responses the design drops by rule (a port reset advances its epoch)
+  void forget_outstanding(int port);
+  // Processes responses that arrived; also called after every rising edge
+  void poll();
+  // Cycle at which the last word of the latest packet sent on the parallel port entered it
+  uint64_t last_word_cycle() const { return last_word_cycle_; }
+  void finish();
+
+  // ARRAYS
+  bool settled(int index);  // the model's state of the array holds exactly in the design
+  // Fail records of the array in the model's order; positions the design returned so far
+  const std::vector<Record>& model_stream(int index);
+  bool stream_complete(int index, std::string& reason);
+
+  // COMPARISON LOG
+  uint64_t compared() const { return compared_; }
+  uint64_t refused_words() const { return refused_; }  // TAP words repeated because in_ready was 0
+  bool verbose = false;
+
+ private:
+  void make_model();
+  std::vector<IngressEvent> feed(int port, uint32_t word, uint64_t gap);
+  void accept_events(int port, std::vector<IngressEvent>& events);
+  void take_response(int port, const Packet& response, uint64_t cycle);
+  void execute(Outstanding& item);
+  void compare(const Outstanding& item, const Packet& seen);
+  void compare_status(const Outstanding& item, const Packet& seen);
+  void compare_slot_status(int node, int slot, const uint32_t* model_words, const uint32_t* seen_words,
+                           const std::string& where);
+  void compare_read_fail(const Outstanding& item, const Packet& seen);
+  void compare_power(const Outstanding& item, const Packet& seen);
+  void compare_counters(const Outstanding& item, const Packet& seen);
+  void compare_root_status(const Outstanding& item, const Packet& seen);
+  void compare_stop(Outstanding& item, const Packet& seen);
+  void compare_read_ra(const Outstanding& item, const Packet& seen);
+  bool check_header(const Packet& expected, const Packet& seen, bool length_too);
+  bool same(const Packet& expected, const Packet& seen, const std::string& what);
+  void check_stop_point(int index, const uint32_t* seen_words, const std::string& where);
+  std::set<int> nodes_of(const Packet& request) const;
+  bool any_in_flight() const;
+  uint64_t op_position(int index, int element, int op, int row) const;
+
+  BuildConfig build_;
+  std::unique_ptr<Model> model_;
+  std::vector<ArrayWatch> watches_;
+  std::vector<SramMemory*> main_memory_;
+  std::vector<SramMemory*> spare_memory_;
+  std::deque<Outstanding> outstanding_[2];
+  std::map<std::pair<uint32_t, uint8_t>, std::deque<Received>> received_[2];
+  uint8_t seq_[2] = {0, 0};
+  uint64_t last_word_[2] = {0, 0};   // cycle of the previous word, for the idle gap
+  uint64_t stale_allowance_[2] = {0, 0};
+  uint64_t last_word_cycle_ = 0;
+  uint64_t last_word_target_ = 0;
+  bool polling_ = false;
+  uint64_t compared_ = 0;
+  uint64_t refused_ = 0;
+};
+
+// FORMAT HELPERS
+std::string hex_word(uint64_t value);
+std::string describe_words(const std::vector<uint32_t>& words, size_t limit = 24);
+
+}  // namespace tmb
+
+#endif

@@ -1,0 +1,272 @@
+#include <algorithm>
+#include <numeric>
+
+#include "top_session.h"
+
+using namespace tmb;
+
+namespace {
+
+// Polls READ_STATUS until the array shows the state
+void wait_state(Session& session, int array, uint32_t state, uint64_t max_cycles) {
+  const uint64_t limit = session.harness.cycle() + max_cycles;
+  while (Session::state_of(session.status(array / 4), array % 4) != state) {
+    session.harness.require(session.harness.cycle() < limit, "array " + std::to_string(array) + " never reached state " +
+                                                                  std::to_string(state));
+    session.harness.step(100);
+  }
+}
+
+uint32_t weight(Session& session, int slot) { return static_cast<uint32_t>(session.slot(slot).weight()); }
+
+}  // namespace
+
+// OVERLAPPING MULTICASTS WHILE ONE NODE IS BUSY
+
+TMB_TEST(multicast_overlap, 20000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const int nodes = session.nodes();
+  const int busy = 1 % nodes;
+  const uint32_t all = session.all_nodes();
+  session.configure(to_nodes(all), march_c_minus());
+  session.start(to_node(busy, 1u << 2), start_flags(false, true, false, TMB_BG_SOLID));
+
+  // Requests go in without waiting: ECHOs fill the busy node's queue, multicasts of several masks
+  // overlap them and each other, and the merge table fills
+  std::vector<uint32_t> echo(32);
+  for (uint32_t& word : echo) word = static_cast<uint32_t>(harness.random()());
+  for (int round = 0; round < 16; round++) {
+    bridge.send(bridge.request(to_node(busy), TMB_OP_ECHO, echo));
+    uint32_t mask = static_cast<uint32_t>(harness.random_range(1, all));
+    if (round % 4 == 0) mask = all;
+    if (round % 4 == 1) mask |= 1u << busy;
+    switch (round % 5) {
+      case 0: bridge.send(bridge.request(to_nodes(mask), TMB_OP_NOP)); break;
+      case 1: bridge.send(bridge.request(to_nodes(mask), TMB_OP_CLEAR_BP, {3})); break;
+      case 2:
+        bridge.send(bridge.request(to_nodes(mask), TMB_OP_SET_BP,
+                                   {1u | (3u << TMB_BP_SLOT_SHIFT), static_cast<uint32_t>(round), 0xFFF}));
+        break;
+      case 3: bridge.send(bridge.request(to_nodes(mask), TMB_OP_CONFIG_ALG, algorithm(march_c_minus()))); break;
+      default: bridge.send(bridge.request(to_nodes(mask, 1u << 3), TMB_OP_CLEAR_STATUS)); break;
+    }
+    if (round % 6 == 5) bridge.send(bridge.request(to_nodes(all), TMB_OP_NOP, {}, kTapPort), kTapPort);
+  }
+  harness.require(bridge.settle_all(2000000), "multicast responses missing");
+  session.ok(to_root(), TMB_OP_ROOT_STATUS);
+  session.ok(to_nodes(all), TMB_OP_CLEAR_BP, {3});
+  session.run({busy * 4 + 2}, 2000000);
+  session.finish();
+}
+
+// CONFIG_ALG REFUSED WHILE AN ARRAY IS STOPPED OR WAITS FOR POWER
+
+TMB_TEST(config_refused, 20000000) {
+  Session session(harness);
+  session.boot();
+  const int other = 1 % session.nodes();
+  session.configure(to_nodes(1u | (1u << other)), march_c_minus());
+
+  // Stopped at an address breakpoint
+  session.ok(to_node(0), TMB_OP_SET_BP, {0u | (3u << TMB_BP_SLOT_SHIFT), 5, 0xFFF});
+  session.start(to_node(0, 1u << 3), start_flags(false, true, false, TMB_BG_SOLID));
+  wait_state(session, 3, TMB_ARRAY_STOPPED, 200000);
+  Packet response = session.command(to_node(0), TMB_OP_CONFIG_ALG, algorithm(march_c_minus()));
+  harness.check(response.status() == TMB_ST_STATE_ERROR, "CONFIG_ALG with a stopped array: " + response.describe());
+  session.ok(to_node(0), TMB_OP_CLEAR_BP, {1});
+  session.ok(to_node(0, 1u << 3), TMB_OP_RESUME);
+  session.run({3}, 400000);
+  session.ok(to_node(0), TMB_OP_CONFIG_ALG, algorithm(march_c_minus()));
+
+  // Waiting for power: the budget leaves room for one 4,096 or 1,024-word array at a time
+  const uint32_t budget = weight(session, 2) + 10;
+  session.set_budget(budget);
+  session.start(to_node(0, 1u << 2), start_flags(false, true, false, TMB_BG_SOLID));
+  session.start(to_node(other, 1u << 2), start_flags(false, true, false, TMB_BG_SOLID));
+  const int waiting = other * 4 + 2;
+  wait_state(session, waiting, TMB_ARRAY_WAITING, 2000);
+  response = session.command(to_node(other), TMB_OP_CONFIG_ALG, algorithm(march_c_minus()));
+  harness.check(response.status() == TMB_ST_STATE_ERROR, "CONFIG_ALG with a waiting array: " + response.describe());
+  response = session.command(to_node(other, 1u << 2), TMB_OP_CLEAR_STATUS);
+  harness.check(response.status() == TMB_ST_STATE_ERROR, "CLEAR_STATUS of a waiting array: " + response.describe());
+  session.ok(to_root(), TMB_OP_READ_POWER);
+
+  // A waiting array stops before its first operation and keeps its place
+  session.ok(to_node(other, 1u << 2), TMB_OP_STOP);
+  wait_state(session, waiting, TMB_ARRAY_STOPPED, 2000);
+  response = session.command(to_node(other), TMB_OP_CONFIG_ALG, algorithm(march_c_minus()));
+  harness.check(response.status() == TMB_ST_STATE_ERROR,
+                "CONFIG_ALG with a stopped waiting array: " + response.describe());
+  session.ok(to_node(other, 1u << 2), TMB_OP_RESUME);
+  session.run({2, waiting}, 4000000);
+  session.set_budget(static_cast<uint32_t>(session.build().budget_reset));
+  session.ok(to_node(other), TMB_OP_CONFIG_ALG, algorithm(march_c_minus()));
+  session.finish();
+}
+
+// START OF AN ARRAY HEAVIER THAN THE BUDGET
+
+TMB_TEST(start_over_budget, 6000000) {
+  Session session(harness);
+  session.boot();
+  const uint32_t all = session.all_nodes();
+  session.configure(to_nodes(all), march_c_minus());
+  const uint32_t light = weight(session, 3);
+  session.set_budget(light);
+  session.status(0);
+
+  Packet response = session.start(to_node(0, 1u << 2), start_flags(false, true, false, TMB_BG_SOLID));
+  harness.check(response.status() == TMB_ST_BUDGET_ERROR, "START over the budget: " + response.describe());
+  response = session.start(to_node(0, 0xC), start_flags(false, true, false, TMB_BG_SOLID));
+  harness.check(response.status() == TMB_ST_BUDGET_ERROR, "START with one slot over the budget: " + response.describe());
+  response = session.start(to_nodes(all, 1u << 0), start_flags(false, true, false, TMB_BG_SOLID));
+  harness.check(response.status() == TMB_ST_NODE_ERROR, "multicast START over the budget: " + response.describe());
+  session.ok(to_root(), TMB_OP_READ_POWER);
+
+  // Exactly the budget fits
+  response = session.start(to_node(0, 1u << 3), start_flags(false, true, false, TMB_BG_SOLID));
+  harness.check(response.status() == TMB_ST_OK, "START at the budget: " + response.describe());
+  session.run({3}, 400000);
+  session.set_budget(static_cast<uint32_t>(session.build().budget_reset));
+  response = session.start(to_node(0, 1u << 2), start_flags(false, true, false, TMB_BG_SOLID));
+  harness.check(response.status() == TMB_ST_OK, "START after the budget was restored: " + response.describe());
+  session.run({2}, 2000000);
+  session.finish();
+}
+
+// BUDGET WRITE BELOW A STARTED ARRAY'S WEIGHT
+
+TMB_TEST(budget_refused, 6000000) {
+  Session session(harness);
+  session.boot();
+  session.configure(to_node(0), march_c_minus());
+  const uint32_t heavy = weight(session, 2);
+  session.start(to_node(0, 1u << 2), start_flags(false, true, false, TMB_BG_SOLID));
+
+  Packet response = session.command(to_root(), TMB_OP_SET_BUDGET, {heavy - 1});
+  harness.check(response.status() == TMB_ST_BUDGET_ERROR, "budget below a running array: " + response.describe());
+  session.ok(to_root(), TMB_OP_ROOT_STATUS);
+  session.status(0);
+
+  // A stopped array keeps its weight
+  session.ok(to_node(0, 1u << 2), TMB_OP_STOP);
+  wait_state(session, 2, TMB_ARRAY_STOPPED, 2000);
+  response = session.command(to_root(), TMB_OP_SET_BUDGET, {heavy - 1});
+  harness.check(response.status() == TMB_ST_BUDGET_ERROR, "budget below a stopped array: " + response.describe());
+  session.ok(to_root(), TMB_OP_READ_POWER);
+  session.set_budget(heavy);
+  session.status(0);
+  session.ok(to_node(0, 1u << 2), TMB_OP_RESUME);
+  session.run({2}, 2000000);
+
+  // Nothing started: any budget goes
+  session.set_budget(1);
+  session.ok(to_root(), TMB_OP_ROOT_STATUS);
+  session.set_budget(static_cast<uint32_t>(session.build().budget_reset));
+  session.finish();
+}
+
+// RANDOM STARTS UNDER RANDOM BUDGETS
+
+TMB_TEST(power_budget, 40000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const uint32_t all = session.all_nodes();
+  session.configure(to_nodes(all), {march_element(TMB_ORDER_UP, {kW0}), march_element(TMB_ORDER_UP, {kR0})});
+  uint32_t heaviest = 0;
+  uint32_t total = 0;
+  for (int array = 0; array < session.arrays(); array++) {
+    heaviest = std::max(heaviest, weight(session, array % 4));
+    total += weight(session, array % 4);
+  }
+
+  for (int round = 0; round < 5; round++) {
+    const uint32_t budget = static_cast<uint32_t>(harness.random_range(heaviest, std::max(heaviest, total / 2)));
+    session.set_budget(budget);
+    std::vector<uint32_t> ranks(session.arrays() / 4, 0);
+    for (uint32_t& word : ranks) word = static_cast<uint32_t>(harness.random()());
+    session.ok(to_root(), TMB_OP_SET_RANKS, ranks);
+
+    // Random slots of random nodes, started back to back
+    std::vector<int> started;
+    for (int node = 0; node < session.nodes(); node++) {
+      const uint32_t slots = static_cast<uint32_t>(harness.random_range(0, 15));
+      if (!slots) continue;
+      bridge.send(bridge.request(to_node(node, slots), TMB_OP_START, {start_flags(false, harness.chance(0.5), false, 0), 0}));
+      for (int slot = 0; slot < 4; slot++) {
+        if (slots & (1u << slot)) started.push_back(node * 4 + slot);
+      }
+    }
+    harness.require(bridge.settle(kParallel, 100000), "START responses missing");
+    for (int poll = 0; poll < 20; poll++) {
+      session.ok(to_root(), TMB_OP_READ_POWER);
+      harness.step(harness.random_range(50, 400));
+    }
+    session.run(started, 8000000, nullptr, 2000);
+    for (int node = 0; node < session.nodes(); node++) session.clear(node, 0xF);
+    session.ok(to_root(), TMB_OP_READ_POWER);
+  }
+  session.set_budget(static_cast<uint32_t>(session.build().budget_reset));
+  session.finish();
+}
+
+// FULL RUN AGAINST THE MODEL'S LOWER BOUND
+
+TMB_TEST(full_run_bound, 100000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  harness.require(session.nodes() == 16, "this test needs the large build");
+  const uint32_t all = session.all_nodes();
+  session.configure(to_nodes(all), march_c_minus());
+
+  std::vector<ArrayRun> runs;
+  std::vector<int> arrays;
+  for (int array = 0; array < session.arrays(); array++) {
+    const SlotDesc& desc = session.slot(array % 4);
+    runs.push_back({desc.weight(), algorithm_cycles(march_c_minus(), desc.depth)});
+    arrays.push_back(array);
+  }
+
+  for (uint32_t budget : {static_cast<uint32_t>(session.build().budget_reset), 1000u, 4096u}) {
+    session.set_budget(budget);
+    const std::vector<int> ranks = pack_ranks(runs, budget);
+    std::vector<uint32_t> words(session.arrays() / 4, 0);
+    for (int array = 0; array < session.arrays(); array++) {
+      words[array / 4] |= static_cast<uint32_t>(ranks[array] & 0xFF) << (8 * (array % 4));
+    }
+    session.ok(to_root(), TMB_OP_SET_RANKS, words);
+
+    session.start(to_nodes(all, 0xF), start_flags(false, false, false, TMB_BG_SOLID));
+    const uint64_t start_cycle = bridge.last_word_cycle();
+    uint64_t end_cycle = 0;
+    for (int poll = 0;; poll++) {
+      harness.require(poll < 4000, "the full run did not end");
+      const Packet power = session.ok(to_root(), TMB_OP_READ_POWER);
+      bool busy = false;
+      for (size_t word = 2; word < power.payload.size(); word++) busy = busy || power.payload[word] != 0;
+      if (!busy) {
+        end_cycle = harness.cycle();
+        break;
+      }
+      harness.step(256);
+    }
+    session.run(arrays, 400000, nullptr, 2000);
+
+    const uint64_t bound = lower_bound(runs, budget);
+    const uint64_t span = end_cycle - start_cycle;
+    const uint64_t predicted = schedule_makespan(runs, budget, ranks);
+    harness.note("budget " + std::to_string(budget) + ": full run " + std::to_string(span) + " cycles, lower bound " +
+                 std::to_string(bound) + " (" + std::to_string(span * 1000 / bound / 10.0).substr(0, 5) +
+                 "%), model schedule " + std::to_string(predicted));
+    harness.check(span * 10 <= bound * 11, "budget " + std::to_string(budget) + ": the full run took " +
+                                               std::to_string(span) + " cycles, over 110% of the bound " +
+                                               std::to_string(bound));
+    for (int node = 0; node < session.nodes(); node++) session.clear(node, 0xF);
+  }
+  session.set_budget(static_cast<uint32_t>(session.build().budget_reset));
+  session.finish();
+}

@@ -1,0 +1,78 @@
+# Tetrad-MBIST
+
+Tetrad-MBIST is a packet-addressed memory test, diagnosis and repair subsystem for a 16-lane vector
+processor tile, written in SystemVerilog. A tester reaches it through an IEEE 1149.1 TAP or a 32-bit
+parallel test port. Every command travels as a CRC-protected packet over a ring of node routers to
+per-array march sequencers and memory wrappers, and every answer comes back as a packet on the port
+that asked.
+
+```
+   tck domain  |                              clk domain (425 MHz)
+               |
+ TAP --- async FIFOs --- framer T --+                                     +--> merge --> egress --+--> TAP
+               |                    +--> inject --> node 0 --> ... --> node N-1                   |
+ parallel port in ------ framer P --+       |     command and response channels                  +--> parallel port out
+               |                            v
+               |                     root controller, power scheduler
+               |                            |  sideband: budget, grants, requests
+               |
+               |   node n: router, node controller, fail capture, 4 x (march sequencer + memory wrapper + SRAM)
+```
+
+The large build serves 64 arrays on 16 nodes and the small build 16 arrays on 4 nodes. The
+specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is in
+[doc/design.rst](doc/design.rst), and the test plan in [doc/verification.rst](doc/verification.rst).
+The register header for software is [include/tmb_regs.h](include/tmb_regs.h).
+
+## Features
+
+- IEEE 1149.1 TAP with IDCODE, BYPASS, a 34-bit PACKET register with per-scan word acceptance, and a
+  STATUS snapshot, crossing to the core clock through gray-coded FIFOs.
+- A 32-bit parallel test port at one word per clock each way.
+- One framer per port: sync hunt, header checks, CRC-32 at 32 bits per clock, sequence and duplicate
+  rules, address checks, idle limit, error counters, one error response per bad packet and no other
+  effect. Command packets are stored whole and checked before they are injected. Scan data packets are
+  cut-through with a verdict on their tail.
+- Egress reservations per port and per-port epochs, so a stopped reader never blocks the ring and a TAP
+  reset drops stale answers.
+- A ring of node routers with credit flow control on a command and a response channel, store-and-forward
+  commands, cut-through scan data, multicast and a merge table for one answer per multicast.
+- Node controllers that run the node commands in order: algorithm configuration, start in production or
+  diagnosis mode and raw or repaired view, stop, resume, breakpoints by row or by vector register and
+  element, status, fail records with peek and acknowledge, repair registers.
+- March sequencers with up to 16 microcoded elements, four address orders, five data backgrounds,
+  read-during-write on 1R1W arrays and retention pauses, at one operation per clock.
+- Memory wrappers for single-port and 1R1W arrays (64 to 4,096 words, 16 to 144 bits, read latency 1 or
+  2) with a two-entry spare-row CAM, two steered spare columns and a pipelined compare.
+- Per-array fail FIFOs with slot reservation in diagnosis mode, stop by drain and exact resume, and
+  saturating fail counters.
+- A power scheduler at the root with a programmable budget and ranks, granting one array every two
+  clocks.
+- Redundancy analysis: must-repair lines and a failing-cell table per array during the test, then an
+  exhaustive search over the six orders of spare types per node.
+- A repair chain through every wrapper, loaded twice with a CRC check and read back after update, and a
+  fuse controller with a compressed signature, (39,32) SECDED, two copies, program, verify and boot.
+- Scan delivery to 8 chains per node at a quarter of the core clock, with a staged double buffer, one
+  capture strobe for the whole block, and MISR or compare unload.
+
+The known issues, including the top-level tests that fail today, are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Running
+
+```
+make lint     # Verilator -Wall and slang on both builds
+make elab     # synthesis read of both builds: no latch, loop, undriven or multiply driven net
+make test     # unit benches, reference-model checks and the top-level suite
+make mutants  # the mutant table against the units whose tests run
+make model    # protocol models (outside CI)
+```
+
+The test command is `make test`. CI runs `.ci/run`, which installs what the checks need and runs lint,
+elab, test and mutants. The team's synthesis, layout, simulation and equivalence tools are reached
+through [tools/](tools/README.rst).
+
+## Measured results
+
+| result | target | measured | make target |
+|---|---|---|---|
