@@ -112,3 +112,35 @@ scheduler's state. ``tmb_power_sched`` grants at most one array every two clocks
 for every waiting array whether its weight fits the budget left after the grant in flight, and the
 second picks the lowest rank among those that fit with a 64-way tree. Releases are applied one per
 clock, when an array's request drops.
+
+Redundancy analysis
+-------------------
+
+``tmb_ra_intake`` watches each array's compare results, one per clock. A decode stage finds up to two
+failing data columns of a syndrome and its spare-column bits. The update of the must-repair lines, the
+8-entry table of the remaining failing cells and the lists of failing spare lines is one
+read-modify-write of registers per clock, so back-to-back fails on one row or column need no forwarding.
+A table overflow, or a third must-repair row or column, makes the array unrepairable.
+
+``tmb_ra_search`` runs one array at a time after RUN_RA. Six walkers, one per order of the spare types,
+go over the 8 table entries in 8 clocks, each starting from the must-repair lines. The rows and columns
+of each order are then tried on the two physical spares of each kind, the rules for failing spare lines
+are checked, and the candidate with the fewest spares is kept. An array takes 12 clocks.
+
+Repair chain and fuses
+----------------------
+
+``tmb_repair_ctrl`` at the root runs boot, the chain commands and the fuse commands. ``tmb_chain_driver``
+keeps the root's copy of the whole chain and does the checked load (two passes with a CRC, update, and a
+capture pass checked against the CRC sent, with one retry). ``tmb_fuse_port`` is the serial engine, with
+``fuse_clk`` at a quarter of ``clk``. ``tmb_secded_encode`` and ``tmb_secded_decode`` hold the (39,32)
+code. Boot runs after every core reset and holds the test ports until it is done.
+
+Scan
+----
+
+``tmb_scan_node`` stages the node's slice of each scan packet in one half of a double buffer and shifts
+it, through ``tmb_clock_gate`` at a quarter of ``clk``, only after the packet's last flit says pass. The
+next packet is staged in the other half meanwhile. The root's capture strobe arrives on every node in
+the same clock, and the unit gives its capture pulses with scan enable low. Unload either feeds a 32-bit
+MISR or compares with the expected vectors under the chain mask.

@@ -29,17 +29,18 @@ First review
      - A fuse program overtakes an earlier repair-register write from the same port.
      - serious
      - Root commands are fences for the whole block.
-     - ``root_fence`` (fuse path not built)
+     - repair controller bench (``test-repair``); no top-level test of a fuse program behind a
+       repair write yet (listed in the known issues)
    * - O3
      - Scan payload reaches the scan unit while the capture command waits in the node's queue.
      - serious
      - No local scan delivery while the node controller holds an unfinished scan-class command.
-     - router bench ``scan_hold`` case; top test with the scan unit (not built)
+     - router bench ``scan_hold`` case; scan bench; no top-level scan test yet (listed)
    * - O4
      - Capture pulses reach the first and last node about 90 clocks apart.
      - serious
      - Capture is a root fence with one strobe on the fixed-latency sideband.
-     - scan unit (not built)
+     - scan bench (one strobe, pulses on one clock per node); no top-level scan test yet (listed)
    * - O5
      - The TAP's accepted flag arrives one scan late, so a word is lost.
      - serious
@@ -74,7 +75,7 @@ First review
      - A TAP reset or idle gap in a cut-through scan packet leaves the ring path open.
      - serious
      - An aborted tail ends every given-up scan packet. Nodes drop slices without a pass.
-     - framer bench ``scan_abort`` cases; top test with the scan unit (not built)
+     - framer bench (aborted tails); scan bench (verdicts other than pass are dropped)
    * - L3
      - A lost READ_FAIL response loses its records.
      - serious
@@ -125,7 +126,7 @@ First review
      - Waves of identical arrays make the two-term bound unreachable.
      - serious
      - A third term for the waves each type needs.
-     - model unit test of the bound
+     - reference model self-check (``test-model``) of the wave term
    * - B4
      - Greedy longest-first misses 110% where a better packing exists.
      - serious
@@ -140,7 +141,7 @@ First review
      - Compare-mode unload uses about half the bus.
      - minor
      - The 95% target is for MISR unload. The compare-mode figure is documented.
-     - scan unit (not built)
+     - scan bench efficiency figure (MISR 98.46%); compare mode not measured
 
 Second review
 -------------
@@ -160,18 +161,19 @@ Second review
      - serious
      - A spare column failing on a main row stays usable if that row is replaced by a spare row, and
        likewise for spare rows failing in a column.
-     - redundancy analysis (not built); rule in the specification and the reference solver
+     - redundancy analysis bench (``test-ra``) and the reference solver's self-check of this case
    * - R2
      - SCAN_CAPTURE passes its fence before a posted scan packet reaches a far node.
      - serious
      - Scan packets travel the whole ring. Capture waits until every injected scan tail has returned
        before it tests the idle flags.
-     - ring protocol model; router bench; top test with the scan unit (not built)
+     - ring protocol model; scan packets return to the root (router bench); root bench waits for
+       quiet and idle; no top-level scan test yet (listed)
    * - R3
      - The chain CRC checks the first pass but the second pass is applied.
      - serious
      - After update a capture pass reads the active registers back and checks their CRC.
-     - repair chain (not built); rule in the specification
+     - repair controller bench: a chain bit damaged in the second pass is caught by the capture check
    * - R4
      - CONFIG_ALG is accepted while a started array waits for power, so it runs another algorithm.
      - serious
@@ -181,9 +183,10 @@ Second review
      - The capture fence drains the scan pipeline on every pattern and misses 95%.
      - serious
      - Scan packets after SCAN_CAPTURE are staged but not shifted until the strobe.
-     - scan unit (not built); rule in the specification
+     - still open: the root fence holds scan packets behind SCAN_CAPTURE, so the staging rule cannot
+       act at top level (listed in the known issues)
    * - R6
      - After a reset, sequence 255 is answered as a duplicate of a packet that never ran.
      - serious
      - A duplicate needs a packet accepted since the port's last reset.
-     - framer bench ``seq_after_reset``; ``seq_after_reset``
+     - framer bench; top-level ``seq_after_reset``

@@ -1,32 +1,51 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target, a feature not yet built or a weakness found by a probe or
+Each line is a failing test, a missed target, a feature not complete or a weakness found by a probe or
 by reading, with its reason. Work may land with these, but a release has every feature and no known
 data corruption or hang.
 
-Features not built or not complete
-----------------------------------
+Features not complete
+---------------------
 
-- Scan delivery: see the status in the README. Until the scan unit is in, SCAN_CONFIG, SCAN_READ and
-  SCAN_CAPTURE answer NOT_SUPPORTED, scan data is taken and dropped, and the scan pins are idle.
-- Redundancy analysis: see the status in the README. Until it is in, RUN_RA, READ_RA and APPLY_RA answer
-  NOT_SUPPORTED.
-- The reference model predicts NOT_SUPPORTED for the chain and fuse commands, and no top-level test
-  runs them yet. The repair controller is checked by its own bench only.
+- Scan packets that arrive after SCAN_CAPTURE was accepted should be staged while the capture waits.
+  The root fence holds every ring packet behind a root command, so the staging hold in the scan unit is
+  tied off and loading the next pattern does not overlap the capture's wait.
+- There is no top-level test of scan loads, capture and unload, so the scan efficiency figure comes from
+  the scan unit's bench only (``make test-scan``), not from the large build at top level.
+- The top-level tests run the chain, fuse and redundancy commands only on fault-free arrays and blank
+  fuses. The repair controller and the redundancy analysis are checked in depth by their own benches
+  (``make test-repair``, ``make test-ra``). No top-level test programs fuses behind a repair write, runs a
+  repaired array again after repair, or boots with a flipped fuse bit.
 
 Timing
 ------
 
-- The first synthesis of the large build at the slow corner misses 2,353 ps by up to 328 ps in the power
-  scheduler, the egress, the memory wrapper, the fail capture, the framer and the sequencer
-  (``make synth-large``, doc/timing.rst). The small build meets it with 0.7 ps to spare.
+Synthesis of the large build at the slow corner (``make synth-large``) has been fixed once after its
+first run. The framer, sequencer, power scheduler, egress and fail capture now meet 2,353 ps. The best
+figures still missing it are in the memory wrapper (-40 ps in one run, -377 ps in another with a
+different tree) and in the redundancy search (-358 ps), whose tables compare all entries in one clock.
+The small build met the clock in the first run with 0.7 ps to spare and has not been run again.
+doc/timing.rst has the figures and the paths.
+
+Proofs and mutants
+------------------
+
+- The full proof of order across the asynchronous FIFO's two clocks is undecided after 900 s. The
+  bounded proof passes to depth 60 (``make formal``).
+- The power scheduler's budget proof failed on a signed slot index. The index is fixed, and the proof
+  has not been run again since.
+- Two mutants (M09 and M29 in ``dv/mutants/mutants.tsv``) survive their tests and are waived as
+  equivalent by reasoning, given in ``dv/mutants/waivers.tsv``. Neither was proved with an equivalence
+  checker.
 
 Tests
 -----
 
 - Top-level tests listed in ``dv/tests/cases/known_failing.txt`` fail against the RTL. Each line there
   gives the reason.
+- The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,
+  against a target of 99%). Every miss needs a failing spare line.
 
 Weaknesses found by reading or by probes
 ----------------------------------------
@@ -38,6 +57,10 @@ Weaknesses found by reading or by probes
   register, which the tile's timing must allow for.
 - The gray pointer that the asynchronous FIFO exports to the other side has no reset. It is zeroed in
   the clearing handshake and never used before that.
-- The chain controls fan out unregistered from the root to every wrapper.
+- The chain controls fan out unregistered from the root to every wrapper, and the chain's return runs
+  straight into the root's CRC.
+- Synthesis warns of reads that can pass the end of an array in the ring buffer, the fail slot and the
+  redundancy search. Simulation gives X there and the netlist any value, so those indices need a
+  bound.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted.
   Counted up to that packet's CRC word instead, the parallel port reaches 99.645% within 520 words.

@@ -66,6 +66,8 @@ make elab     # synthesis read of both builds: no latch, loop, undriven or multi
 make test     # unit benches, reference-model checks and the top-level suite
 make mutants  # the mutant table against the units whose tests run
 make model    # protocol models (outside CI)
+make formal   # proofs of the power scheduler and the FIFOs (outside CI)
+make synth    # synthesis and timing of both builds (outside CI)
 ```
 
 The test command is `make test`. CI runs `.ci/run`, which installs what the checks need and runs lint,
@@ -76,3 +78,11 @@ through [tools/](tools/README.rst).
 
 | result | target | measured | make target |
 |---|---|---|---|
+| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+28 (raw view, diagnosis) and 10N+27 (repaired view, production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
+| frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer` |
+| repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra` |
+| scan load with MISR unload, large build | 95% of the payload bits | 98.46% in the scan unit's bench; not yet measured at top level | `make test-scan` |
+| full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.6% at 4096 | `make test-top-long` (`full_run_bound`) |
+| setup at the slow corner, 2,353 ps | no negative slack | missed in the memory wrapper and the redundancy search, see doc/timing.rst | `make synth-large` |
+
+The known issues are in [doc/known_issues.rst](doc/known_issues.rst).
