@@ -253,13 +253,15 @@ class Model {
 
   int weight(int array) const { return build.desc(array).weight(); }
   int rank_reset(int array) const;
+  // Boot after a core reset: reads the fuses into the root copy and the repair registers; returns
+  // word 0 of a FUSE_BOOT response
+  uint32_t boot();
 
  private:
   Packet root(const Packet& request);
   bool any_started() const;
   uint32_t chain_crc(const std::vector<RepairRegister>& copy) const;
   std::vector<uint32_t> signature(const std::vector<RepairRegister>& copy) const;
-  uint32_t boot();
   void make_nodes(const MemoryFactory& factory);
 };
 
