@@ -296,6 +296,25 @@ module tb_root;
     repeat (10) @(posedge clk);
     check(weight_used == 0 && granted == 0, "released");
 
+    // A budget write meets a new request at every offset: no grant may slip past the evaluation
+    for (int offset = 0; offset < 12; offset++) begin
+      send(OP_SET_BUDGET, {32'd1000});
+      request[0] = 1;
+      repeat (10) @(posedge clk);
+      fork
+        begin
+          repeat (offset) @(posedge clk);
+          request[1] = 1;
+        end
+        send(OP_SET_BUDGET, {32'(wt(0) + wt(1) - 1)});
+      join
+      repeat (10) @(posedge clk);
+      check(weight_used <= budget, $sformatf("budget write meeting a request at offset %0d", offset));
+      request = '0;
+      repeat (10) @(posedge clk);
+    end
+    send(OP_SET_BUDGET, {32'd1000});
+
     // Capture with every scan packet back and every node idle gives one strobe
     fork
       begin
