@@ -12,7 +12,11 @@ Features not complete
   The root fence holds every ring packet behind a root command, so the staging hold in the scan unit is
   tied off and loading the next pattern does not overlap the capture's wait.
 - There is no top-level test of scan loads, capture and unload, so the scan efficiency figure comes from
-  the scan unit's bench only (``make test-scan``), not from the large build at top level.
+  the scan unit's bench only (``make test-scan``), not from the large build at top level. The same gap
+  leaves out a top-level test that cuts a scan packet at several points and then sends a good one
+  (design-review case L2), and the two directed tests that the ring protocol model's counterexamples
+  call for (a capture right after a load to the last node, and a cut-off scan packet behind a good one).
+  The framer and scan benches cover the units' side of these cases.
 - The top-level tests run the chain, fuse and redundancy commands only on fault-free arrays and blank
   fuses. The repair controller and the redundancy analysis are checked in depth by their own benches
   (``make test-repair``, ``make test-ra``). No top-level test programs fuses behind a repair write, runs a
@@ -42,8 +46,8 @@ Proofs and mutants
 Tests
 -----
 
-- Top-level tests listed in ``dv/tests/cases/known_failing.txt`` fail against the RTL. Each line there
-  gives the reason.
+- Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
+  reason each. The list is empty at present.
 - The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,
   against a target of 99%). Every miss needs a failing spare line.
 
