@@ -361,7 +361,8 @@ Hunt and header
 
 While hunting, the framer compares every word with the sync word. Words thrown away while hunting are
 counted in ``hunt_discards`` and have no other effect. After a sync word the next two words are the
-route and command words. The header check fails if a reserved bit or the response bit is set, the
+route and command words. The header check fails if a reserved bit, the status field or the response
+bit is set, the
 opcode is unknown, the length exceeds the opcode's limit, or a scan data packet has a length of zero or
 one that is not a multiple of the build's shift vector size. A header failure counts in
 ``header_errors``, sends one HEADER_ERROR response and restarts hunting at the word after the false

@@ -46,6 +46,8 @@ Proofs and mutants
 Tests
 -----
 
+- The full inbound TAP FIFO case (design-review case O5) is driven by the harness's own TAP driver,
+  not by OpenOCD. OpenOCD is used for IDCODE, BYPASS and packet exchange.
 - Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
   reason each. The list is empty at present.
 - The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,

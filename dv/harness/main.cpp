@@ -374,7 +374,8 @@ int main(int argc, char** argv) {
       selections.push_back({name.substr(0, colon), std::stoull(name.substr(colon + 1))});
     }
   }
-  if (selections.empty() && tally.failed == 0) {
+  // A list may hold no test for this build
+  if (names.empty() && suites.empty()) {
     usage();
     return 2;
   }
