@@ -27,15 +27,17 @@ run_one() {
   mkdir -p "$work/src"
   git ls-files -z | xargs -0 tar -cf - | tar -C "$work/src" -xf -
 
-  # A line that moved keeps its row when its text is still found exactly once
+  # A line that moved keeps its row: the nearest line with the same text is taken
   if [ "$(sed -n "${line}p" "$work/src/$file")" != "$old" ]; then
-    local matches
-    matches=$(grep -n -x -F -- "$old" "$work/src/$file" | cut -d: -f1)
-    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+    local nearest
+    nearest=$(grep -n -x -F -- "$old" "$work/src/$file" | cut -d: -f1 |
+      awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = $1 } }
+        END { print at }')
+    if [ -z "$nearest" ]; then
       echo "gone $id: line $file:$line is gone" >"$work/result"
       return
     fi
-    line=$matches
+    line=$nearest
   fi
   awk -v number="$line" -v text="$new" 'NR == number { print text; next } { print }' "$file" >"$work/src/$file"
 
