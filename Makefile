@@ -38,8 +38,10 @@ clean:
 include tools/tools.mk
 
 # MUTANTS
+MUTANT_ROWS ?=
+
 mutants:
-	BUILD=$(BUILD) scripts/mutants_run.sh
+	BUILD=$(BUILD) scripts/mutants_run.sh $(MUTANT_ROWS)
 
 test-top-small: build-top-small
 	mkdir -p $(TOP_BUILD)/small/mutant-logs
