@@ -42,8 +42,9 @@ Proofs and mutants
 - Two mutants (M09 and M29 in ``dv/mutants/mutants.tsv``) survive their tests and are waived as
   equivalent by reasoning, given in ``dv/mutants/waivers.tsv``. Neither was proved with an equivalence
   checker.
-- M12 survives the top-level suite: a data breakpoint 1 hit that reports no stop cause is not caught.
-  It needs a top-level test that stops on data breakpoint 1 and checks the cause.
+- M12 and M16 survive the top-level suite. For M12, a data breakpoint 1 hit that reports no stop cause
+  is not caught; for M16, a reset value of the scan hold in the node controller.
+  Each needs a new top-level test or an equivalence proof.
 - CI runs only the mutant rows listed in ``dv/mutants/ci_rows.txt``, which were seen killed or waived on
   the current RTL. The other rows (M01, M04, M06, M11, M16 to M18, M20 to M28, M30) were either not run
   yet or run only on RTL that has changed since, and M12 survives.
