@@ -32,3 +32,8 @@ synth-%:
 	  || { tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@grep -h "FLOW-040" $(BUILD)/synth/$*/synth.log
 	@cat $(BUILD)/synth/$*/units.txt
+
+# The synthesis tool must be present for elab
+.PHONY: check-tools
+check-tools:
+	@command -v $(GATESYN) >/dev/null || { echo "missing tool: $(GATESYN)"; exit 1; }
