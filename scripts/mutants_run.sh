@@ -8,6 +8,7 @@ waivers=dv/mutants/waivers.tsv
 build=${BUILD:-$PWD/build}/mutants
 units=${MUTANT_UNITS:-ingress fabric array tap root node fail common}
 jobs=${MUTANT_JOBS:-4}
+top_jobs=${MUTANT_TOP_JOBS:-2}
 only=("$@")
 
 # Shorter runs of the unit benches; a mutant needs one failing check, not the full target figures
@@ -47,17 +48,56 @@ run_one() {
     echo "broken $id: does not build ($file:$line), see $work/build.log" >"$work/result"
     return
   fi
-  if make -C "$work/src" --no-print-directory BUILD="$work/build" ${quick[$test]} "test-$test" \
-    >"$work/test.log" 2>&1; then
+  run_test "$work" "$test"
+  local outcome=$?
+  if [ "$outcome" -eq 2 ]; then
+    echo "undecided $id: a wall-clock limit ended a test, which is no kill ($file:$line)" >"$work/result"
+  elif [ "$outcome" -eq 0 ]; then
     if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
       echo "waived $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)" >"$work/result"
     else
       echo "survived $id: $file:$line ($test)" >"$work/result"
     fi
   else
-    echo "killed $id: by $test" >"$work/result"
+    echo "killed $id: by $test$(grep -m 1 -E '^FAIL ' "$work/test.log" | sed 's/^FAIL / (/; s/$/)/')" \
+      >"$work/result"
     rm -rf "$work/build"
   fi
+}
+
+# Runs one test target of a mutant copy. The top-level suite stops at the first failing test, since
+# one failure is a kill, and its known failures never count as one.
+run_test() {
+  local work=$1 test=$2
+  if [ "$test" != top-small ]; then
+    make -C "$work/src" --no-print-directory BUILD="$work/build" ${quick[$test]} "test-$test" \
+      >"$work/test.log" 2>&1
+    return
+  fi
+  mkdir -p "$work/build/top-logs"
+  (cd "$work/src" && exec "$work/build/top/small/Vtmb_harness_top" --build small \
+    --suite dv/tests/cases/top_ci.txt --known dv/tests/cases/known_failing.txt --jobs "$top_jobs" \
+    --timeout 900 --openocd-dir "$work/src/dv/openocd" --log-dir "$work/build/top-logs") \
+    >"$work/test.log" 2>&1 &
+  local runner=$!
+  # A wall-clock time-out is no kill; the cycle watchdog's failure is one
+  while kill -0 "$runner" 2>/dev/null; do
+    if grep -E '^FAIL ' "$work/test.log" | grep -q -v 'wall-clock limit'; then
+      pkill -TERM -P "$runner" 2>/dev/null
+      kill -TERM "$runner" 2>/dev/null
+      wait "$runner" 2>/dev/null
+      return 1
+    fi
+    sleep 1
+  done
+  wait "$runner"
+  local status=$?
+  if grep -E '^FAIL ' "$work/test.log" | grep -q -v 'wall-clock limit'; then
+    return 1
+  elif grep -q -E '^FAIL ' "$work/test.log"; then
+    return 2
+  fi
+  return $status
 }
 
 mkdir -p "$build"

@@ -4,17 +4,21 @@ set -u
 jobs=${TEST_JOBS:-3}
 mkdir -p "$BUILD/logs"
 
-for target in "$@"; do
-  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
-  (
-    if $MAKE --no-print-directory "$target" >"$BUILD/logs/$target.log" 2>&1; then
-      echo ok >"$BUILD/logs/$target.status"
-    else
-      echo failed >"$BUILD/logs/$target.status"
-    fi
-  ) &
-done
-wait
+run_target() {
+  local target=$1
+  local start=$SECONDS
+  rm -f "$BUILD/logs/$target.status"
+  if $MAKE --no-print-directory "$target" >"$BUILD/logs/$target.log" 2>&1; then
+    echo ok >"$BUILD/logs/$target.status"
+  else
+    echo failed >"$BUILD/logs/$target.status"
+  fi
+  echo "$((SECONDS - start))" >"$BUILD/logs/$target.seconds"
+}
+export -f run_target
+export BUILD MAKE
+
+printf '%s\n' "$@" | xargs -P "$jobs" -I {} bash -c 'run_target "$1"' _ {}
 
 passed=0
 failed=0
@@ -22,15 +26,16 @@ status=0
 for target in "$@"; do
   log="$BUILD/logs/$target.log"
   result=$(cat "$BUILD/logs/$target.status" 2>/dev/null || echo failed)
+  seconds=$(cat "$BUILD/logs/$target.seconds" 2>/dev/null || echo "?")
   line=$(grep -E '^[A-Za-z-]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
-    echo "$target: no closing count ($result)"
+    echo "$target: no closing count ($result, ${seconds} s)"
     tail -n 20 "$log"
     failed=$((failed + 1))
     status=1
     continue
   fi
-  echo "$target: $line ($result)"
+  echo "$target: $line ($result, ${seconds} s)"
   if [ "$result" != ok ]; then
     status=1
     grep -E '^(FAIL|ERROR)' "$log" | head -n 20

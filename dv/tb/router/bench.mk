@@ -17,18 +17,7 @@ ROUTER_TESTS := small:random:1 small:random:2 small:random:3 small:random:4 smal
 
 # Runs every test with the binaries under $(1), passing $(2) as extra arguments.
 define router_run
-	@pass=0; fail=0; \
-	for entry in $(ROUTER_TESTS); do \
-	  build=$${entry%%:*}; test=$${entry#*:}; name=$${test%%:*}; seed=$${test##*:}; \
-	  log=$(1)/$$build/$$name-$$seed.log; \
-	  if $(1)/$$build/Vtb_router +test=$$name +seed=$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed $(2) > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    pass=$$((pass + 1)); echo "router $$build $$name seed $$seed: pass"; \
-	  else \
-	    fail=$$((fail + 1)); echo "router $$build $$name seed $$seed: FAIL (see $$log)"; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	@scripts/run_cases.sh router $(1) Vtb_router '$(2)' $(ROUTER_TESTS)
 endef
 
 $(ROUTER_OUT)/sim/%/Vtb_router: $(ROUTER_DEPS)
@@ -51,7 +40,7 @@ test-router: $(ROUTER_OUT)/sim/small/Vtb_router $(ROUTER_OUT)/sim/large/Vtb_rout
 cov-router: $(ROUTER_OUT)/cov/small/Vtb_router $(ROUTER_OUT)/cov/large/Vtb_router
 	rm -f $(ROUTER_OUT)/cov/*/*.dat
 	$(call router_run,$(ROUTER_OUT)/cov,\
-	  +verilator+coverage+file+$(ROUTER_OUT)/cov/$$build/$$name-$$seed.dat)
+	  +verilator+coverage+file+$(ROUTER_OUT)/cov/{build}/{name}-{seed}.dat)
 	verilator_coverage --write $(ROUTER_OUT)/cov/router.dat $(ROUTER_OUT)/cov/*/*.dat
 	verilator_coverage --annotate $(ROUTER_OUT)/cov/annotated --annotate-min 1 \
 	  $(ROUTER_OUT)/cov/router.dat | tail -3

@@ -17,29 +17,18 @@ TAP_TESTS := small:walk:1 small:walk:2 small:walk:3 small:status:1 small:status:
 TAP_FIFO_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24 25 26 27 28 \
 	29 30 31 32 33 34 35 36 37 38 39 40
 
-# Runs every test with the binaries under $(1), passing $(2) as extra arguments.
+# Runs every test with the binaries under $(1), passing $(2) as extra arguments, a few at a time
 define tap_run
-	@pass=0; fail=0; \
-	for entry in $(TAP_TESTS); do \
-	  build=$${entry%%:*}; test=$${entry#*:}; name=$${test%%:*}; seed=$${test##*:}; \
-	  log=$(1)/$$build/$$name-$$seed.log; \
-	  if $(1)/$$build/Vtb_tap +test=$$name +seed=$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed $(2) > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    pass=$$((pass + 1)); echo "tap $$build $$name seed $$seed: pass"; \
-	  else \
-	    fail=$$((fail + 1)); echo "tap $$build $$name seed $$seed: FAIL (see $$log)"; \
-	  fi; \
+	@scripts/run_cases.sh tap $(1) Vtb_tap '$(2)' $(TAP_TESTS) > $(1)/cases.txt; \
+	scripts/run_cases.sh "tap crossing stress" $(1) Vtb_async_fifo '$(2)' \
+	  $(addprefix fifo:fifo:,$(TAP_FIFO_SEEDS)) >> $(1)/cases.txt; \
+	grep -v -E '^[0-9]+ passed' $(1)/cases.txt; \
+	pass=0; fail=0; \
+	for line in $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1)/cases.txt | tr ' ,' '__'); do \
+	  count=$${line%%_passed*}; rest=$${line#*passed__}; \
+	  pass=$$((pass + count)); fail=$$((fail + $${rest%%_failed*})); \
 	done; \
-	for seed in $(TAP_FIFO_SEEDS); do \
-	  log=$(1)/fifo/fifo-$$seed.log; \
-	  if $(1)/fifo/Vtb_async_fifo +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      $(2) > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    pass=$$((pass + 1)); \
-	  else \
-	    fail=$$((fail + 1)); echo "tap crossing stress seed $$seed: FAIL (see $$log)"; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0 -a $$pass -gt 0
 endef
 
 $(TAP_OUT)/sim/fifo/Vtb_async_fifo: $(TAP_DEPS)
@@ -73,7 +62,7 @@ test-tap: $(TAP_OUT)/sim/small/Vtb_tap $(TAP_OUT)/sim/large/Vtb_tap \
 cov-tap: $(TAP_OUT)/cov/small/Vtb_tap $(TAP_OUT)/cov/large/Vtb_tap \
 	  $(TAP_OUT)/cov/fifo/Vtb_async_fifo
 	rm -f $(TAP_OUT)/cov/*/*.dat
-	$(call tap_run,$(TAP_OUT)/cov,+verilator+coverage+file+$$log.dat)
+	$(call tap_run,$(TAP_OUT)/cov,+verilator+coverage+file+{log}.dat)
 	verilator_coverage --write $(TAP_OUT)/cov/tap.dat $(TAP_OUT)/cov/*/*.dat
 	verilator_coverage --annotate $(TAP_OUT)/cov/annotated --annotate-min 1 \
 	  $(TAP_OUT)/cov/tap.dat | tail -3
