@@ -17,7 +17,10 @@ module tmb_fifo #(
     output logic [COUNT_BITS-1:0] count
 );
 
-  logic [WIDTH-1:0] storage[DEPTH];
+  localparam int SLOTS = 2 ** INDEX_BITS;
+
+  // Entries past DEPTH are tied off, so the read mux never reaches past the end of the storage
+  logic [WIDTH-1:0] storage[SLOTS];
   logic [INDEX_BITS-1:0] write_index;
   logic [INDEX_BITS-1:0] read_index;
   logic do_push;
@@ -47,9 +50,15 @@ module tmb_fifo #(
   end
 
   // STORAGE
-  always_ff @(posedge clk) begin
-    if (do_push) begin
-      storage[write_index] <= push_data;
+  for (genvar entry = 0; entry < SLOTS; entry++) begin : g_entry
+    if (entry < DEPTH) begin : g_used
+      always_ff @(posedge clk) begin
+        if (do_push && write_index == INDEX_BITS'(entry)) begin
+          storage[entry] <= push_data;
+        end
+      end
+    end else begin : g_unused
+      assign storage[entry] = '0;
     end
   end
 
