@@ -124,8 +124,17 @@ A table overflow, or a third must-repair row or column, makes the array unrepair
 
 ``tmb_ra_search`` runs one array at a time after RUN_RA. Six walkers, one per order of the spare types,
 go over the 8 table entries in 8 clocks, each starting from the must-repair lines. The rows and columns
-of each order are then tried on the two physical spares of each kind, the rules for failing spare lines
-are checked, and the candidate with the fewest spares is kept. An array takes 12 clocks.
+of each order are then tried on the two physical spares of each kind, which gives 24 candidates. They
+enter a five-stage pipeline one per clock, in order of walker and then of mapping:
+
+- spare row 0, then spare row 1, each taking spare columns for the data columns on which it fails,
+- spare column 0, then spare column 1, each taking spare rows for the main rows on which it fails,
+- the final check of every used spare row against the spare columns, and the spare count.
+
+The first candidate with the fewest spares is kept in a running best, so the result is the same as
+that of a comparison of all 24 at once. A stage handles one spare, and no stage compares more than
+two table lines. An array takes 41 clocks: 1 to load, 8 to walk, 24 to issue, 7 to drain the pipeline
+and 1 to write the result.
 
 Repair chain and fuses
 ----------------------

@@ -1083,7 +1083,7 @@ unrepairable; bits 5:4 spare rows used, bits 9:8 spare columns used) and the sol
 words. APPLY_RA writes a repaired result into the repair register (STATE_ERROR when the array is not
 IDLE or DONE or the result is not repaired). START and CLEAR_STATUS return the result to not run. An
 array whose fails all lie in spare cells is reported repaired with no spares used. The search takes
-about 12 clocks per array, and the node takes no further command while it runs, so a READ_RA after
+41 clocks per array, and the node takes no further command while it runs, so a READ_RA after
 RUN_RA always sees its result. READ_RA is never refused. The search aims at the fewest spares, but it
 may miss a repair that needs a failing spare line, in at most 1% of repairable arrays.
 

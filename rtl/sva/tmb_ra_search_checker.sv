@@ -15,8 +15,11 @@ module tmb_ra_search_checker
     input logic       [SLOTS-1:0][1:0] cols_used
 );
 
-  // Each array takes the walk over the table plus four cycles
-  localparam int SEARCH_CYCLES = SLOTS * (RA_ENTRIES + 4) + 2;
+  // Each array takes the walk over the table, one clock per candidate, the candidate pipeline and
+  // three clocks of sequencing
+  localparam int CANDIDATES = 24;
+  localparam int PIPELINE_CYCLES = 6;
+  localparam int SEARCH_CYCLES = SLOTS * (RA_ENTRIES + CANDIDATES + PIPELINE_CYCLES + 3) + 2;
 
   // PROGRESS
   assert property (@(posedge clk) disable iff (rst) run != '0 |-> ##[1:SEARCH_CYCLES] !busy)
