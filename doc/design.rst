@@ -102,7 +102,8 @@ behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The spare-row CAM (
 compares the logical row in parallel with the RAM access, and ``tmb_repair_map`` steers the two spare
 columns. The functional path uses the same mapping. The compare (``tmb_compare``) has two stages, XOR
 and then mask and reduce, aligned to the read latency, and ``tmb_background`` makes the expected data.
-The 44-bit repair register is also a segment of the serial repair chain.
+The 44-bit repair register is also a segment of the serial repair chain, driven by the node's own
+chain registers.
 
 Root
 ----
@@ -144,6 +145,15 @@ keeps the root's copy of the whole chain and does the checked load (two passes w
 capture pass checked against the CRC sent, with one retry). ``tmb_fuse_port`` is the serial engine, with
 ``fuse_clk`` at a quarter of ``clk``. ``tmb_secded_encode`` and ``tmb_secded_decode`` hold the (39,32)
 code. Boot runs after every core reset and holds the test ports until it is done.
+
+The chain controls and data travel through ``tmb_chain_if`` from node to node. Each node registers
+shift, update, capture and the incoming bit on entry, so a control net runs from one register to the
+four wrappers of its node and the next node's entry register, and never further. The driver registers
+the returning bit as well. It delays a copy of every shift it issues by N + 1 clocks, marked by
+whether the returning bit enters the CRC or the root copy, and it leaves a pass only when no marked
+shift is still on its way. A pass whose returning bits are checked or collected therefore takes N + 1
+clocks more than the 44 x A + 1 of the send pass. A load or a capture has two such passes, which adds
+34 clocks in the large build.
 
 Scan
 ----

@@ -1199,7 +1199,17 @@ Repair chain and fuses
 The repair registers of all arrays form one serial chain, from the root through node 0 slot 0, node 0
 slot 1, and on to node N-1 slot 3, and back to the root, shifted one bit per clock. Each segment shifts
 the register's packed form (col1, col0, row1, row0, 44 bits) with its most significant bit leaving
-first. A load shifts the whole chain twice with the same data. During the second pass the root computes
+first.
+
+Every node registers the shift, update and capture controls together with the bit entering it, and
+drives its four segments from those registers. Node n therefore acts on a control n + 1 clocks after
+the root drives it. The root registers the bit leaving node N-1, so the bit that leaves the last
+segment on a shift reaches the root N + 1 clocks after the root drove that shift. Controls keep their
+order and spacing at every node, so the chain holds exactly 44 bits per array and behaves as one shift
+register. The root waits for the last returning bit of a pass before it compares CRCs or starts the
+next step.
+
+A load shifts the whole chain twice with the same data. During the second pass the root computes
 the CRC-32 of the bits returning from the chain and compares it with the CRC of the bits sent, and only
 on a match pulses update, which copies every segment into its active register. Then a capture pass copies
 every active register back into the chain, shifts it out and compares its CRC with the CRC sent. Only on a

@@ -1,4 +1,4 @@
-// Repair chain controls from the root and the serial data of one segment.
+// Repair chain controls and serial data passed from the root to node 0 and from node to node.
 interface tmb_chain_if;
   logic shift;
   logic update;

@@ -22,11 +22,8 @@ module tmb_node
     output logic                   sideband_scan_idle,
 
     // REPAIR CHAIN
-    input  logic chain_shift,
-    input  logic chain_update,
-    input  logic chain_capture,
-    input  logic chain_in,
-    output logic chain_out,
+    tmb_chain_if.segment chain_in,
+    tmb_chain_if.driver  chain_out,
 
     // ARRAYS
     input  logic [SLOTS-1:0]                    func_read,
@@ -180,11 +177,34 @@ module tmb_node
       .cols_used(ra_cols_used)
   );
 
-  // ARRAY SLICES
+  // REPAIR CHAIN STAGE
+  // Controls and data are registered together on entry, so every node delays the whole chain by
+  // one clock and no chain net spans more than one node.
+  logic chain_shift;
+  logic chain_update;
+  logic chain_capture;
   logic [SLOTS:0] chain_link;
 
-  assign chain_link[0] = chain_in;
-  assign chain_out = chain_link[SLOTS];
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      chain_shift   <= 1'b0;
+      chain_update  <= 1'b0;
+      chain_capture <= 1'b0;
+      chain_link[0] <= 1'b0;
+    end else begin
+      chain_shift   <= chain_in.shift;
+      chain_update  <= chain_in.update;
+      chain_capture <= chain_in.capture;
+      chain_link[0] <= chain_in.data;
+    end
+  end
+
+  assign chain_out.shift = chain_shift;
+  assign chain_out.update = chain_update;
+  assign chain_out.capture = chain_capture;
+  assign chain_out.data = chain_link[SLOTS];
+
+  // ARRAY SLICES
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slice
     tmb_march_seq #(

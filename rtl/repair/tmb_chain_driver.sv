@@ -4,6 +4,7 @@ module tmb_chain_driver
   import tmb_build_pkg::*;
   import tmb_crc_pkg::*;
 #(
+    parameter int STAGES = NODES,  // chain register stages outside the segments
     localparam int CHAIN_BITS = ARRAYS * REPAIR_BITS,
     localparam int INDEX_BITS = $clog2(ARRAYS),
     localparam int COUNT_BITS = $clog2(CHAIN_BITS + 1)
@@ -58,22 +59,32 @@ module tmb_chain_driver
   // furthest down the chain.
   logic [CHAIN_BITS-1:0] image;
 
+  // The last segment shifts STAGES clocks after the root drives a shift, and the return register
+  // adds one more before its bit is seen here.
+  localparam int RETURN_DELAY = STAGES + 1;
+
   chain_state_e state;
   logic load_operation;
   logic retried;
-  logic collecting;
   logic [COUNT_BITS-1:0] count;
   logic [31:0] crc_reference;
   logic [31:0] crc_return;
   logic pass_active;
   logic pass_end;
   logic rotate;
+  logic issue;
+  logic chain_return;
+  logic [RETURN_DELAY:0] return_check;  // shift whose returning bit enters the CRC
+  logic [RETURN_DELAY:0] return_collect;  // shift whose returning bit enters the root copy
+  logic returning;
 
   assign idle = (state == CHAIN_IDLE);
   assign pass_active = (state == CHAIN_SEND) || (state == CHAIN_CHECK) ||
       (state == CHAIN_VERIFY) || (state == CHAIN_COLLECT);
   assign pass_end = pass_active && (count == COUNT_BITS'(CHAIN_BITS));
-  assign rotate = pass_active && !pass_end && (state != CHAIN_COLLECT);
+  assign issue = pass_active && !pass_end;
+  assign rotate = issue && (state != CHAIN_COLLECT);
+  assign returning = return_check != '0;
   assign image_read_value = image[image_read_index*REPAIR_BITS+:REPAIR_BITS];
 
   // ROOT COPY
@@ -88,19 +99,25 @@ module tmb_chain_driver
       image[image_write_index*REPAIR_BITS+:REPAIR_BITS] <= image_write_value;
     end else if (rotate) begin
       image <= {image[CHAIN_BITS-2:0], image[CHAIN_BITS-1]};
-    end else if (collecting && chain_shift) begin
-      image <= {image[CHAIN_BITS-2:0], chain_in};
+    end else if (return_collect[RETURN_DELAY]) begin
+      image <= {image[CHAIN_BITS-2:0], chain_return};
     end
   end
 
-  // CHAIN OUTPUTS
+  // CHAIN OUTPUTS AND RETURN
   always_ff @(posedge clk) begin
     if (rst) begin
       chain_shift <= 1'b0;
-      chain_out   <= 1'b0;
+      chain_out <= 1'b0;
+      chain_return <= 1'b0;
+      return_check <= '0;
+      return_collect <= '0;
     end else begin
-      chain_shift <= pass_active && !pass_end;
-      chain_out   <= rotate ? image[CHAIN_BITS-1] : 1'b0;
+      chain_shift <= issue;
+      chain_out <= rotate ? image[CHAIN_BITS-1] : 1'b0;
+      chain_return <= chain_in;
+      return_check <= {return_check[RETURN_DELAY-1:0], issue && state != CHAIN_SEND};
+      return_collect <= {return_collect[RETURN_DELAY-1:0], issue && state == CHAIN_COLLECT};
     end
   end
 
@@ -110,7 +127,6 @@ module tmb_chain_driver
       state <= CHAIN_IDLE;
       load_operation <= 1'b0;
       retried <= 1'b0;
-      collecting <= 1'b0;
       count <= '0;
       crc_reference <= CRC_INIT;
       crc_return <= CRC_INIT;
@@ -130,8 +146,8 @@ module tmb_chain_driver
       if (state == CHAIN_SEND && !pass_end) begin
         crc_reference <= crc_bit(crc_reference, image[CHAIN_BITS-1]);
       end
-      if (chain_shift && state != CHAIN_SEND) begin
-        crc_return <= crc_bit(crc_return, chain_in);
+      if (return_check[RETURN_DELAY]) begin
+        crc_return <= crc_bit(crc_return, chain_return);
       end
 
       unique case (state)
@@ -154,7 +170,7 @@ module tmb_chain_driver
           end
         end
         CHAIN_CHECK: begin
-          if (pass_end) begin
+          if (pass_end && !returning) begin
             state <= CHAIN_COMPARE;
           end
         end
@@ -182,7 +198,7 @@ module tmb_chain_driver
 
         // CAPTURE CHECK
         CHAIN_VERIFY: begin
-          if (pass_end) begin
+          if (pass_end && !returning) begin
             state <= CHAIN_FINISH;
           end
         end
@@ -213,13 +229,12 @@ module tmb_chain_driver
         // COLLECT PASS
         CHAIN_COLLECT_CAPTURE: begin
           chain_capture <= 1'b1;
-          collecting <= 1'b1;
           count <= '0;
           crc_return <= CRC_INIT;
           state <= CHAIN_COLLECT;
         end
         CHAIN_COLLECT: begin
-          if (pass_end) begin
+          if (pass_end && !returning) begin
             state <= CHAIN_COLLECTED;
           end
         end
@@ -230,7 +245,6 @@ module tmb_chain_driver
           state <= CHAIN_IDLE;
         end
         default: begin
-          collecting <= 1'b0;
           crc_reference <= crc_return;
           crc_return <= CRC_INIT;
           count <= '0;

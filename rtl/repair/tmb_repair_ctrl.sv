@@ -3,6 +3,7 @@ module tmb_repair_ctrl
   import tmb_pkg::*;
   import tmb_build_pkg::*;
 #(
+    parameter int CHAIN_STAGES = NODES,  // register stages of the chain outside its segments
     localparam int CODE_BITS = 39,
     localparam int FUSE_ADDR_BITS = 6,
     localparam int SIGNATURE_WORDS = 32,
@@ -110,7 +111,9 @@ module tmb_repair_ctrl
   logic [INDEX_BITS-1:0] image_read_index;
   repair_t image_read_value;
 
-  tmb_chain_driver chain_driver (
+  tmb_chain_driver #(
+      .STAGES(CHAIN_STAGES)
+  ) chain_driver (
       .clk              (clk),
       .rst              (rst),
       .start            (chain_start),

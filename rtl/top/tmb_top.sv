@@ -210,16 +210,13 @@ module tmb_top
   );
 
   // NODES
+  tmb_chain_if repair_chain[NODES+1] ();
   logic [ARRAYS-1:0] power_request;
   logic [ARRAYS-1:0] power_grant;
   logic [WEIGHT_BITS-1:0] budget;
   logic [ARRAYS-1:0] array_running;
   logic [ARRAYS-1:0] array_done;
   logic [ARRAYS-1:0] array_failed;
-  logic [NODES:0] chain_data;
-  logic chain_shift;
-  logic chain_update;
-  logic chain_capture;
   logic [NODES-1:0] scan_idle;
   logic capture_strobe;
 
@@ -259,11 +256,8 @@ module tmb_top
         .sideband_capture_strobe(capture_strobe),
         .sideband_request       (power_request[n*SLOTS+:SLOTS]),
         .sideband_scan_idle     (scan_idle[n]),
-        .chain_shift            (chain_shift),
-        .chain_update           (chain_update),
-        .chain_capture          (chain_capture),
-        .chain_in               (chain_data[n]),
-        .chain_out              (chain_data[n+1]),
+        .chain_in               (repair_chain[n]),
+        .chain_out              (repair_chain[n+1]),
         .func_read              (func_read[n*SLOTS+:SLOTS]),
         .func_read_addr         (func_read_addr[n*SLOTS+:SLOTS]),
         .func_read_data         (func_read_data[n*SLOTS+:SLOTS]),
@@ -379,7 +373,9 @@ module tmb_top
   );
 
   // REPAIR CHAIN AND FUSES
-  tmb_repair_ctrl repair_ctrl (
+  tmb_repair_ctrl #(
+      .CHAIN_STAGES(NODES)
+  ) repair_ctrl (
       .clk            (clk),
       .rst            (rst),
       .request        (repair_request),
@@ -391,11 +387,11 @@ module tmb_top
       .response_data  (repair_data),
       .boot_done      (boot_done),
       .boot_error     (boot_error),
-      .chain_shift    (chain_shift),
-      .chain_update   (chain_update),
-      .chain_capture  (chain_capture),
-      .chain_out      (chain_data[0]),
-      .chain_in       (chain_data[NODES]),
+      .chain_shift    (repair_chain[0].shift),
+      .chain_update   (repair_chain[0].update),
+      .chain_capture  (repair_chain[0].capture),
+      .chain_out      (repair_chain[0].data),
+      .chain_in       (repair_chain[NODES].data),
       .fuse_clk       (fuse_clk),
       .fuse_select    (fuse_select),
       .fuse_data_out  (fuse_data_out),

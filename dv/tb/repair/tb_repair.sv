@@ -67,10 +67,15 @@ module tb_repair;
   );
 
   // CHAIN MODEL
-  // Segments behave as the wrapper's: capture before shift, update into the active register.
+  // Each node registers the controls and its incoming bit on entry, and its segments behave as
+  // the wrapper's: capture before shift, update into the active register.
   logic [REPAIR_BITS-1:0] segment[ARRAYS];
   logic [REPAIR_BITS-1:0] active[ARRAYS];
-  int shift_count;
+  logic stage_shift[NODES];
+  logic stage_update[NODES];
+  logic stage_capture[NODES];
+  logic stage_data[NODES];
+  int shift_count;  // shifts seen by node 0
   int update_count;
   int damage_at;  // shift count at which segment 0 bit 1 is flipped, -1 for none
   bit damage_every_load;
@@ -85,20 +90,36 @@ module tb_repair;
 
   always @(posedge clk) begin
     if (rst) begin
+      for (int n = 0; n < NODES; n++) begin
+        stage_shift[n]   <= 1'b0;
+        stage_update[n]  <= 1'b0;
+        stage_capture[n] <= 1'b0;
+        stage_data[n]    <= 1'b0;
+      end
       for (int a = 0; a < ARRAYS; a++) begin
         segment[a] <= '0;
         active[a]  <= '0;
       end
     end else begin
-      for (int a = 0; a < ARRAYS; a++) begin
-        if (chain_capture) segment[a] <= active[a];
-        else if (chain_shift)
-          segment[a] <= {segment[a][REPAIR_BITS-2:0], (a == 0) ? chain_send : segment_out(a - 1)};
-        if (chain_update) active[a] <= segment[a];
+      for (int n = 0; n < NODES; n++) begin
+        stage_shift[n]   <= (n == 0) ? chain_shift : stage_shift[n-1];
+        stage_update[n]  <= (n == 0) ? chain_update : stage_update[n-1];
+        stage_capture[n] <= (n == 0) ? chain_capture : stage_capture[n-1];
+        stage_data[n]    <= (n == 0) ? chain_send : segment_out(n * SLOTS - 1);
       end
-      if (chain_shift) shift_count <= shift_count + 1;
+      for (int a = 0; a < ARRAYS; a++) begin
+        int n;
+        n = a / SLOTS;
+        if (stage_capture[n]) segment[a] <= active[a];
+        else if (stage_shift[n])
+          segment[a] <= {
+            segment[a][REPAIR_BITS-2:0], (a % SLOTS == 0) ? stage_data[n] : segment_out(a - 1)
+          };
+        if (stage_update[n]) active[a] <= segment[a];
+      end
+      if (stage_shift[0]) shift_count <= shift_count + 1;
       if (chain_update) update_count <= update_count + 1;
-      if (chain_shift && shift_count == damage_at) begin
+      if (stage_shift[0] && shift_count == damage_at) begin
         // Bit 1 receives bit 0 at this edge, so inverting bit 0 flips the bit that lands there
         segment[0][1] <= ~segment[0][0];
         if (damage_every_load) damage_at <= damage_at + 3 * CHAIN_BITS;
