@@ -102,7 +102,8 @@ behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The spare-row CAM (
 compares the logical row in parallel with the RAM access, and ``tmb_repair_map`` steers the two spare
 columns. The functional path uses the same mapping. The compare (``tmb_compare``) has two stages, XOR
 and then mask and reduce, aligned to the read latency, and ``tmb_background`` makes the expected data.
-The 44-bit repair register is also a segment of the serial repair chain.
+The 44-bit repair register is also a segment of the serial repair chain, driven by the node's own
+chain registers.
 
 Root
 ----
@@ -124,8 +125,17 @@ A table overflow, or a third must-repair row or column, makes the array unrepair
 
 ``tmb_ra_search`` runs one array at a time after RUN_RA. Six walkers, one per order of the spare types,
 go over the 8 table entries in 8 clocks, each starting from the must-repair lines. The rows and columns
-of each order are then tried on the two physical spares of each kind, the rules for failing spare lines
-are checked, and the candidate with the fewest spares is kept. An array takes 12 clocks.
+of each order are then tried on the two physical spares of each kind, which gives 24 candidates. They
+enter a five-stage pipeline one per clock, in order of walker and then of mapping:
+
+- spare row 0, then spare row 1, each taking spare columns for the data columns on which it fails,
+- spare column 0, then spare column 1, each taking spare rows for the main rows on which it fails,
+- the final check of every used spare row against the spare columns, and the spare count.
+
+The first candidate with the fewest spares is kept in a running best, so the result is the same as
+that of a comparison of all 24 at once. A stage handles one spare, and no stage compares more than
+two table lines. An array takes 41 clocks: 1 to load, 8 to walk, 24 to issue, 7 to drain the pipeline
+and 1 to write the result.
 
 Repair chain and fuses
 ----------------------
@@ -135,6 +145,15 @@ keeps the root's copy of the whole chain and does the checked load (two passes w
 capture pass checked against the CRC sent, with one retry). ``tmb_fuse_port`` is the serial engine, with
 ``fuse_clk`` at a quarter of ``clk``. ``tmb_secded_encode`` and ``tmb_secded_decode`` hold the (39,32)
 code. Boot runs after every core reset and holds the test ports until it is done.
+
+The chain controls and data travel through ``tmb_chain_if`` from node to node. Each node registers
+shift, update, capture and the incoming bit on entry, so a control net runs from one register to the
+four wrappers of its node and the next node's entry register, and never further. The driver registers
+the returning bit as well. It delays a copy of every shift it issues by N + 1 clocks, marked by
+whether the returning bit enters the CRC or the root copy, and it leaves a pass only when no marked
+shift is still on its way. A pass whose returning bits are checked or collected therefore takes N + 1
+clocks more than the 44 x A + 1 of the send pass. A load or a capture has two such passes, which adds
+34 clocks in the large build.
 
 Scan
 ----
