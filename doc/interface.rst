@@ -870,19 +870,45 @@ A stop request (stop on fail, a breakpoint hit or STOP) stops issue at once. Eve
 issued completes and its fails are recorded in order. The stop point is the first operation never
 issued, and RESUME continues exactly there. Operations are never replayed, so the fail stream across any
 number of stops and resumes equals the stream of an uninterrupted run. A stop requested during a pause
-takes effect at the end of the pause. A stop on a waiting array stops it before its first operation,
-keeping its place in the power queue.
+takes effect at the end of the pause. A stop that arrives before a pause starts stops in front of the
+pause, which then runs whole after RESUME. A stop on a waiting array stops it before its first
+operation, keeping its place in the power queue.
 
 How many operations issue after the one that causes a stop at compare (a failing read with stop on
-fail, or a data breakpoint) is set by the pipeline and is not fixed here. A stop whose stop point lies
-past the last operation leaves the array DONE, still reporting the stop cause with a stop point of
-zero, and RESUME is then refused. A stop that arrives before a pause starts stops in front of the pause, which then runs whole
-after RESUME.
+fail, or a data breakpoint) is set by the pipeline and is not fixed here. A fail or breakpoint stop
+whose stop point lies past the last operation leaves the array DONE, still reporting the stop cause with
+a stop point of zero, and RESUME is then refused.
 
-STOP is refused with STATE_ERROR unless every masked array is waiting or running. RESUME is refused
-unless every masked array is stopped. CLEAR_STATUS returns stopped and done arrays to IDLE, empties
-their fail FIFOs, zeroes their counters and releases their power. It acts on idle arrays too, and is
-refused for waiting, running or stopping arrays.
+STOP acts on an array only while the last operation of its run is still to be issued. The last
+operation is the final operation of the last element that has operations, and a pause after it does
+not count. The node controller decides in the clock in which it decodes the STOP, which is the clock
+after the command's last word reaches it, and the sequencer stops issue in the next clock.
+
+.. list-table:: STOP at the end of a run
+   :header-rows: 1
+
+   * - last operation when the STOP is decoded
+     - response
+     - array
+   * - not yet issued
+     - OK, acted bit set
+     - STOPPED with stop cause 4 (STOP command) and a stop point at or before the last operation.
+       RESUME then finishes the run. A fail or breakpoint stop that reaches the sequencer in the same
+       clock as the STOP or earlier is the cause instead
+   * - issued in the decode clock or earlier (the STOP meets a trailing pause, the drain of the
+       pipeline or a DONE array)
+     - STATE_ERROR, refused bit set
+     - no effect. The array ends DONE as it would without the STOP, and its stop cause and point are
+       those of the other stops of the run
+
+A run whose algorithm holds only pause elements has no operation, so STOP is refused for it in every
+state. Because a command naming several slots acts on all of them or on none, a multicast STOP is
+refused as a whole when one of its arrays has issued its last operation.
+
+STOP is refused with STATE_ERROR unless every masked array is waiting or running and has its last
+operation still to be issued. RESUME is refused unless every masked array is stopped. CLEAR_STATUS
+returns stopped and done arrays to IDLE, empties their fail FIFOs, zeroes their counters and releases
+their power. It acts on idle arrays too, and is refused for waiting, running or stopping arrays.
 
 Note that a stop lengthens the time between accesses. For retention faults the stream equality holds
 only when every stop is shorter than the retention time.
@@ -980,6 +1006,9 @@ The response has a node word and five words per slot, slot 0 first.
 
 The stop cause and stop point are those of the latest stop of the run, and zero before its first stop.
 START and CLEAR_STATUS clear them, and CLEAR_STATUS also clears the run flags.
+Every word of the response is taken in the clock in which the node controller decodes the READ_STATUS,
+so the response shows the node as it was in that one clock. Commands decoded earlier at the node have
+taken effect in it and later ones have not.
 Counters saturate at their maximum and are cleared by START and CLEAR_STATUS. A read counts once in
 failing reads when its main or its spare-row syndrome is non-zero. Failing rows count each (element,
 row) pair with a failing read once, where a raw-view spare row counts as a row of its own. Failing columns
@@ -1171,7 +1200,8 @@ Root commands
      - the 32 data bits and the 7 check bits of that fuse word
 
 Counters are 16 bits, saturate and are cleared only by the core reset. The TAP reset clears nothing at
-the root.
+the root. READ_COUNTERS takes all its words in the clock in which the root controller executes it, the
+clock after its last word reaches the root controller, so a count made later appears in the next read.
 
 Power
 -----
@@ -1375,6 +1405,15 @@ Where requests meet
    * - a command and a running test on one array
      - STOP, READ_STATUS, READ_FAIL, SET_BP and CLEAR_BP act at once. START, CONFIG_ALG, WRITE_REPAIR,
        APPLY_RA and CLEAR_STATUS are refused with STATE_ERROR
+   * - STOP and the end of a run
+     - the STOP acts if the last operation is still to be issued in the clock it is decoded, and is
+       refused with STATE_ERROR otherwise, with no effect on the run
+   * - STOP and a fail or breakpoint stop of one array
+     - the array stops once. The STOP is answered by the rule above, and the stop cause is the request
+       that reached the sequencer first, a fail or breakpoint when both arrive in one clock
+   * - READ_STATUS or READ_COUNTERS and changing state
+     - the response is one snapshot of the clock in which the command is decoded (READ_STATUS) or
+       executed (READ_COUNTERS)
    * - READ_FAIL and records being appended
      - the read returns records present when it executes. Later records stay for the next read
    * - a breakpoint and a fail on the same operation
