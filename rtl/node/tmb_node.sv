@@ -58,6 +58,7 @@ module tmb_node
   tmb_cmp_if cmp[SLOTS] ();
   tmb_fail_fb_if fail_fb[SLOTS] ();
   tmb_fail_ctrl_if fail_ctrl ();
+  logic [SLOTS-1:0] last_issue;
 
   tmb_ra_pkg::ra_summary_t [SLOTS-1:0] ra_summary;
   tmb_ra_pkg::ra_result_e [SLOTS-1:0] ra_result;
@@ -133,6 +134,7 @@ module tmb_node
       .power_grant  (power_grant),
       .power_request(power_request),
       .seq_ctrl     (seq_ctrl),
+      .last_issue   (last_issue),
       .wrap_ctrl    (wrap_ctrl),
       .fail_ctrl    (fail_ctrl),
       .ra_run       (ra_run),
@@ -200,6 +202,8 @@ module tmb_node
         .test   (test[s]),
         .fail_fb(fail_fb[s])
     );
+
+    assign last_issue[s] = test[s].valid && test[s].last;
 
     tmb_mem_wrap #(
         .TWO_PORT (SLOT_TWO_PORT[s]),

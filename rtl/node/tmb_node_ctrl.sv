@@ -30,6 +30,7 @@ module tmb_node_ctrl
     tmb_seq_ctrl_if.ctrl  seq_ctrl [SLOTS],
     tmb_wrap_ctrl_if.ctrl wrap_ctrl[SLOTS],
     tmb_fail_ctrl_if.ctrl fail_ctrl,
+    input logic [SLOTS-1:0] last_issue,  // the last operation of the run issues
 
     // REDUNDANCY ANALYSIS
     output logic                   [SLOTS-1:0]      ra_run,
@@ -167,6 +168,7 @@ module tmb_node_ctrl
   logic [STRIDE_BITS-1:0] stride_log2;
   logic configured;
   logic alg_rdw;
+  logic alg_operations;  // some element is not a pause
 
   start_flags_t [SLOTS-1:0] run_flags;
   word_t [SLOTS-1:0] run_background;
@@ -184,6 +186,8 @@ module tmb_node_ctrl
   logic [SLOTS-1:0] seq_power_request;
   logic [SLOTS-1:0] raw_view;
   logic [SLOTS-1:0] ra_repaired;
+  logic [SLOTS-1:0] last_issued;  // since START
+  logic [SLOTS-1:0] run_open;  // the last operation is still to issue
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_state
     assign array_state[s] = seq_ctrl[s].state;
@@ -216,6 +220,7 @@ module tmb_node_ctrl
   logic [4:0] decode_config_count;
   logic [STRIDE_BITS-1:0] decode_config_stride;
   logic decode_config_rdw;
+  logic decode_config_operations;
   logic decode_bp_index;
   logic decode_bp_data_enable;
   logic decode_bp_arm;
@@ -228,36 +233,38 @@ module tmb_node_ctrl
   tmb_node_decode #(
       .NODE_ID(NODE_ID)
   ) decode (
-      .opcode         (request_opcode),
-      .length         (request_length),
-      .received       (received),
-      .slot_mask      (request_slots),
-      .payload        (payload[MAX_ELEMENTS:0]),
-      .array_state    (array_state),
-      .configured     (configured),
-      .budget         (budget),
-      .occupancy      (fail_ctrl.occupancy),
-      .alg_rdw        (alg_rdw),
-      .raw_view       (raw_view),
-      .ra_repaired    (ra_repaired),
-      .status         (decode_status),
-      .acted          (decode_acted),
-      .refused        (decode_refused),
-      .acted_count    (decode_acted_count),
-      .flag_response  (decode_flag_response),
-      .response_length(decode_response_length),
-      .target_slot    (decode_target_slot),
-      .config_count   (decode_config_count),
-      .config_stride  (decode_config_stride),
-      .config_rdw     (decode_config_rdw),
-      .bp_index       (decode_bp_index),
-      .bp_data_enable (decode_bp_data_enable),
-      .bp_arm         (decode_bp_arm),
-      .bp_target_slot (decode_bp_slot),
-      .bp_target_row  (decode_bp_row),
-      .bp_target_mask (decode_bp_mask),
-      .fail_returned  (decode_fail_returned),
-      .fail_left      (decode_fail_left)
+      .opcode           (request_opcode),
+      .length           (request_length),
+      .received         (received),
+      .slot_mask        (request_slots),
+      .payload          (payload[MAX_ELEMENTS:0]),
+      .array_state      (array_state),
+      .run_open         (run_open),
+      .configured       (configured),
+      .budget           (budget),
+      .occupancy        (fail_ctrl.occupancy),
+      .alg_rdw          (alg_rdw),
+      .raw_view         (raw_view),
+      .ra_repaired      (ra_repaired),
+      .status           (decode_status),
+      .acted            (decode_acted),
+      .refused          (decode_refused),
+      .acted_count      (decode_acted_count),
+      .flag_response    (decode_flag_response),
+      .response_length  (decode_response_length),
+      .target_slot      (decode_target_slot),
+      .config_count     (decode_config_count),
+      .config_stride    (decode_config_stride),
+      .config_rdw       (decode_config_rdw),
+      .config_operations(decode_config_operations),
+      .bp_index         (decode_bp_index),
+      .bp_data_enable   (decode_bp_data_enable),
+      .bp_arm           (decode_bp_arm),
+      .bp_target_slot   (decode_bp_slot),
+      .bp_target_row    (decode_bp_row),
+      .bp_target_mask   (decode_bp_mask),
+      .fail_returned    (decode_fail_returned),
+      .fail_left        (decode_fail_left)
   );
 
   // VERDICT REGISTERS
@@ -271,6 +278,7 @@ module tmb_node_ctrl
   logic [4:0] verdict_config_count;
   logic [STRIDE_BITS-1:0] verdict_config_stride;
   logic verdict_config_rdw;
+  logic verdict_config_operations;
   logic verdict_bp_index;
   logic verdict_bp_data_enable;
   logic verdict_bp_arm;
@@ -293,6 +301,7 @@ module tmb_node_ctrl
       verdict_config_count <= '0;
       verdict_config_stride <= '0;
       verdict_config_rdw <= 1'b0;
+      verdict_config_operations <= 1'b0;
       verdict_bp_index <= 1'b0;
       verdict_bp_data_enable <= 1'b0;
       verdict_bp_arm <= 1'b0;
@@ -313,6 +322,7 @@ module tmb_node_ctrl
       verdict_config_count <= decode_config_count;
       verdict_config_stride <= decode_config_stride;
       verdict_config_rdw <= decode_config_rdw;
+      verdict_config_operations <= decode_config_operations;
       verdict_bp_index <= decode_bp_index;
       verdict_bp_data_enable <= decode_bp_data_enable;
       verdict_bp_arm <= decode_bp_arm;
@@ -391,6 +401,25 @@ module tmb_node_ctrl
     end
   end
 
+  // RUN END
+  // The stop pulse reaches the sequencer the clock after the decode, so a last operation issued in
+  // the decode clock already closes the run for a STOP. A run of pauses alone has none to issue.
+  assign run_open = ~(last_issued | last_issue);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_issued <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (start_pulse[s]) begin
+          last_issued[s] <= !alg_operations;
+        end else if (last_issue[s]) begin
+          last_issued[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // RUN SETTINGS
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -427,6 +456,7 @@ module tmb_node_ctrl
       stride_log2 <= '0;
       configured <= 1'b0;
       alg_rdw <= 1'b0;
+      alg_operations <= 1'b0;
     end else if (execute_ok && request_opcode == OP_CONFIG_ALG) begin
       for (int e = 0; e < MAX_ELEMENTS; e++) begin
         elements[e] <= (5'(e) < verdict_config_count) ? march_element_t'(payload[e+1]) : '0;
@@ -435,6 +465,7 @@ module tmb_node_ctrl
       stride_log2 <= verdict_config_stride;
       configured <= 1'b1;
       alg_rdw <= verdict_config_rdw;
+      alg_operations <= verdict_config_operations;
     end
   end
 

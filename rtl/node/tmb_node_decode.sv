@@ -14,6 +14,7 @@ module tmb_node_decode
 
     // NODE STATE
     input array_state_e [      SLOTS-1:0]      array_state,
+    input logic         [      SLOTS-1:0]      run_open,     // the last operation is still to issue
     input logic                                configured,
     input logic         [WEIGHT_BITS-1:0]      budget,
     input logic         [      SLOTS-1:0][3:0] occupancy,
@@ -34,6 +35,7 @@ module tmb_node_decode
     output logic [            4:0] config_count,
     output logic [STRIDE_BITS-1:0] config_stride,
     output logic                   config_rdw,
+    output logic                   config_operations,  // some element is not a pause
     output logic                   bp_index,
     output logic                   bp_data_enable,
     output logic                   bp_arm,
@@ -93,7 +95,8 @@ module tmb_node_decode
 
     assign idle_or_done[s] = array_state[s] == ARRAY_IDLE || array_state[s] == ARRAY_DONE;
     assign done[s] = array_state[s] == ARRAY_DONE;
-    assign stoppable[s] = array_state[s] == ARRAY_WAITING || array_state[s] == ARRAY_RUNNING;
+    assign stoppable[s] = run_open[s] &&
+        (array_state[s] == ARRAY_WAITING || array_state[s] == ARRAY_RUNNING);
     assign stopped[s] = array_state[s] == ARRAY_STOPPED;
     assign clearable[s] = idle_or_done[s] || stopped[s];
     assign started[s] = !idle_or_done[s];
@@ -116,6 +119,7 @@ module tmb_node_decode
   logic [MAX_ELEMENTS-1:0] element_used;
   logic [MAX_ELEMENTS-1:0] element_reserved;
   logic [MAX_ELEMENTS-1:0] element_rdw;
+  logic [MAX_ELEMENTS-1:0] element_pause;
   logic config_bad;
 
   assign header = alg_header_t'(payload[0]);
@@ -146,10 +150,12 @@ module tmb_node_decode
       assign unknown_ops[j] = (OP_INDEX_BITS'(j) <= element.last_op) && (element.ops[j].kind == 2'd3);
     end
 
-    assign element_rdw[e] = !element.pause && (rdw_ops != '0);
+    assign element_rdw[e]   = !element.pause && (rdw_ops != '0);
+    assign element_pause[e] = element.pause;
   end
 
   assign config_rdw = (element_used & element_rdw) != '0;
+  assign config_operations = (element_used & ~element_pause) != '0;
   assign config_bad = element_count == 5'd0 || element_count > 5'(MAX_ELEMENTS) ||
       length != len_t'(element_count) + 1'b1 || header.reserved_low != '0 ||
       header.reserved_high != '0 || 32'(header.stride_log2) >= MIN_ADDR_BITS ||

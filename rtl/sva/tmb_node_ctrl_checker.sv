@@ -118,9 +118,27 @@ module tmb_node_ctrl_checker
         array_state[s] == ARRAY_IDLE || array_state[s] == ARRAY_DONE)
     else $error("node controller: microcode changed under a started array");
 
-    // A running array can reach DONE or a halt between the check and the pulse
-    assert property (@(posedge clk) disable iff (rst) stop_pulse[s] |-> array_state[s] != ARRAY_IDLE)
-    else $error("node controller: stop of an idle array");
+    // A halt can reach the sequencer between the check and the pulse
+    assert property (@(posedge clk) disable iff (rst) stop_pulse[s] |->
+        array_state[s] == ARRAY_WAITING || array_state[s] == ARRAY_RUNNING ||
+        array_state[s] == ARRAY_STOPPING)
+    else $error("node controller: stop of an array that is not running");
+
+    // An accepted STOP must leave the array stopped, never DONE
+    logic stop_owed;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        stop_owed <= 1'b0;
+      end else if (stop_pulse[s]) begin
+        stop_owed <= 1'b1;
+      end else if (array_state[s] == ARRAY_STOPPED) begin
+        stop_owed <= 1'b0;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (rst) stop_owed |-> array_state[s] != ARRAY_DONE)
+    else $error("node controller: a STOP answered as acted ended in DONE");
   end
 
   assert property (@(posedge clk) disable iff (rst) $onehot0(repair_write_pulse))
