@@ -50,6 +50,7 @@ module tmb_node_ctrl
 
   localparam int PAYLOAD_COUNT_BITS = 6;
   localparam int STATUS_WORDS_PER_SLOT = 5;
+  localparam int STATUS_WORDS = 1 + SLOTS * STATUS_WORDS_PER_SLOT;
 
   ctrl_state_e ctrl_state;
   logic response_done;
@@ -593,6 +594,27 @@ module tmb_node_ctrl
     assign slot_status[s][4] = seq_ctrl[s].run_cycles;
   end
 
+  // STATUS SNAPSHOT
+  // Every word of a READ_STATUS response comes from the clock of its decode.
+  word_t [STATUS_WORDS-1:0] status_live;
+  word_t [STATUS_WORDS-1:0] status_snapshot;
+
+  assign status_live[0] = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_status_live
+    for (genvar j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin : g_word
+      assign status_live[1+s*STATUS_WORDS_PER_SLOT+j] = slot_status[s][j];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status_snapshot <= '0;
+    end else if (ctrl_state == CTRL_DECODE && request_opcode == OP_READ_STATUS) begin
+      status_snapshot <= status_live;
+    end
+  end
+
   // RESPONSE PAYLOAD
   logic [5:0] payload_index;
   word_t payload_word;
@@ -601,11 +623,9 @@ module tmb_node_ctrl
   repair_t ra_read;
 
   always_comb begin
-    status_word = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin
-        if (payload_index == 6'(1 + s * STATUS_WORDS_PER_SLOT + j)) status_word = slot_status[s][j];
-      end
+    status_word = status_snapshot[0];
+    for (int w = 1; w < STATUS_WORDS; w++) begin
+      if (payload_index == 6'(w)) status_word = status_snapshot[w];
     end
   end
 

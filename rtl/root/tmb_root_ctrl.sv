@@ -374,13 +374,32 @@ module tmb_root_ctrl
 
   assign out_payload_index = out_index - INDEX_BITS'(HEADER_WORDS);
 
+  // COUNTER SNAPSHOT
+  // Every counter of a READ_COUNTERS response comes from the clock the command executes in.
+  logic [COUNTER_WORDS-1:0][COUNTER_BITS-1:0] counter_live;
+  logic [COUNTER_WORDS-1:0][COUNTER_BITS-1:0] counter_snapshot;
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < COUNTERS_PER_PORT; c++) begin
-        counter_words[COUNTERS_PER_PORT*p+c] =
-            WORD_BITS'(port_counters[p][COUNTER_BITS*(COUNTERS_PER_PORT-1-c)+:COUNTER_BITS]);
+        counter_live[COUNTERS_PER_PORT*p+c] =
+            port_counters[p][COUNTER_BITS*(COUNTERS_PER_PORT-1-c)+:COUNTER_BITS];
       end
-      counter_words[2*COUNTERS_PER_PORT+p] = WORD_BITS'(stale_drops[p]);
+      counter_live[2*COUNTERS_PER_PORT+p] = stale_drops[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      counter_snapshot <= '0;
+    end else if (state == ROOT_EXECUTE && request_opcode == OP_READ_COUNTERS) begin
+      counter_snapshot <= counter_live;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < COUNTER_WORDS; w++) begin
+      counter_words[w] = WORD_BITS'(counter_snapshot[w]);
     end
   end
 
