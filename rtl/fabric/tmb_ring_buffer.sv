@@ -37,6 +37,18 @@ module tmb_ring_buffer
   localparam int AT_OR_BELOW = (2 << NODE_ID) - 1;
   localparam logic [NODE_MASK_BITS-1:0] FURTHER_MASK = NODE_MASK_BITS'(ALL_NODES & ~AT_OR_BELOW);
 
+  // BOUNDED INDICES
+  // The pointers wrap at the last entry, so the bound never changes a value. It lets synthesis see
+  // that no access leaves an array whose depth is not a power of two.
+  function automatic logic [INDEX_BITS-1:0] word_entry(logic [INDEX_BITS-1:0] index);
+    return (index > INDEX_BITS'(DEPTH - 1)) ? INDEX_BITS'(DEPTH - 1) : index;
+  endfunction
+
+  function automatic logic [PACKET_INDEX_BITS-1:0] packet_entry(
+      logic [PACKET_INDEX_BITS-1:0] index);
+    return (index > PACKET_INDEX_BITS'(PACKETS - 1)) ? PACKET_INDEX_BITS'(PACKETS - 1) : index;
+  endfunction
+
   typedef struct packed {
     logic to_local;
     logic to_forward;
@@ -133,15 +145,15 @@ module tmb_ring_buffer
   // STORAGE
   always_ff @(posedge clk) begin
     if (write_valid) begin
-      storage[write_index] <= write_flit;
+      storage[word_entry(write_index)] <= write_flit;
     end
   end
 
   always_ff @(posedge clk) begin
     if (packet_push) begin
-      packets[packet_write_index] <= packet_new;
+      packets[packet_entry(packet_write_index)] <= packet_new;
     end else if (tail_update) begin
-      packets[packet_last_index].complete <= 1'b1;
+      packets[packet_entry(packet_last_index)].complete <= 1'b1;
     end
   end
 
@@ -168,10 +180,10 @@ module tmb_ring_buffer
   logic local_move;
   logic local_ready;
 
-  assign local_to_local = packets[local_packet_index].to_local;
-  assign local_complete = packets[local_packet_index].complete;
-  assign local_scan     = packets[local_packet_index].scan;
-  assign local_flit     = storage[local_index];
+  assign local_to_local = packets[packet_entry(local_packet_index)].to_local;
+  assign local_complete = packets[packet_entry(local_packet_index)].complete;
+  assign local_scan     = packets[packet_entry(local_packet_index)].scan;
+  assign local_flit     = storage[word_entry(local_index)];
 
   // Words of a packet this node does not take are skipped at one per clock.
   assign local_ready    = (local_packets != '0) && (local_pending != '0);
@@ -198,10 +210,10 @@ module tmb_ring_buffer
   logic forward_move;
   logic forward_ready;
 
-  assign forward_to_forward = packets[forward_packet_index].to_forward;
-  assign forward_scan = packets[forward_packet_index].scan;
-  assign forward_complete = packets[forward_packet_index].complete;
-  assign forward_flit = storage[forward_index];
+  assign forward_to_forward = packets[packet_entry(forward_packet_index)].to_forward;
+  assign forward_scan = packets[packet_entry(forward_packet_index)].scan;
+  assign forward_complete = packets[packet_entry(forward_packet_index)].complete;
+  assign forward_flit = storage[word_entry(forward_index)];
 
   assign forward_ready = (forward_packets != '0) && (forward_pending != '0);
   assign forward_valid = forward_ready && forward_to_forward && (forward_scan || forward_complete);

@@ -5,6 +5,8 @@ module tmb_ring_buffer_checker
     parameter int DEPTH = 38,
     parameter int PACKETS = 20,
     parameter int PACKET_COUNT_BITS = 5,
+    localparam int INDEX_BITS = $clog2(DEPTH),
+    localparam int PACKET_INDEX_BITS = $clog2(PACKETS),
     localparam int SHADOW_BITS = $clog2(DEPTH) + 1,
     localparam int SHADOW = 2 ** SHADOW_BITS
 ) (
@@ -23,7 +25,15 @@ module tmb_ring_buffer_checker
     input logic  release_word,
 
     input logic [PACKET_COUNT_BITS-1:0] local_packets,
-    input logic [PACKET_COUNT_BITS-1:0] forward_packets
+    input logic [PACKET_COUNT_BITS-1:0] forward_packets,
+
+    input logic [       INDEX_BITS-1:0] write_index,
+    input logic [       INDEX_BITS-1:0] local_index,
+    input logic [       INDEX_BITS-1:0] forward_index,
+    input logic [PACKET_INDEX_BITS-1:0] packet_write_index,
+    input logic [PACKET_INDEX_BITS-1:0] packet_last_index,
+    input logic [PACKET_INDEX_BITS-1:0] local_packet_index,
+    input logic [PACKET_INDEX_BITS-1:0] forward_packet_index
 );
 
   // SHADOW OF THE INPUT
@@ -121,6 +131,17 @@ module tmb_ring_buffer_checker
       int'(local_packets) <= PACKETS && int'(forward_packets) <= PACKETS)
   else $error("tmb_ring_buffer: more packets held than entries");
 
+  // POINTER RANGE
+  // The index bound in the buffer must never act
+  assert property (@(posedge clk) disable iff (rst)
+      int'(write_index) < DEPTH && int'(local_index) < DEPTH && int'(forward_index) < DEPTH)
+  else $error("tmb_ring_buffer: word pointer past the last entry");
+
+  assert property (@(posedge clk) disable iff (rst)
+      int'(packet_write_index) < PACKETS && int'(packet_last_index) < PACKETS &&
+      int'(local_packet_index) < PACKETS && int'(forward_packet_index) < PACKETS)
+  else $error("tmb_ring_buffer: packet pointer past the last entry");
+
   // DELIVERY
   assert property (@(posedge clk) disable iff (rst) local_take |-> local_valid)
   else $error("tmb_ring_buffer: local take without a valid word");
@@ -153,19 +174,26 @@ bind tmb_ring_buffer tmb_ring_buffer_checker #(
     .PACKETS          (PACKETS),
     .PACKET_COUNT_BITS(PACKET_COUNT_BITS)
 ) buffer_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .write_valid    (write_valid),
-    .write_flit     (write_flit),
-    .local_valid    (local_valid),
-    .local_take     (local_take),
-    .local_move     (local_move),
-    .local_flit     (local_flit),
-    .forward_valid  (forward_valid),
-    .forward_take   (forward_take),
-    .forward_move   (forward_move),
-    .forward_flit   (forward_flit),
-    .release_word   (release_word),
-    .local_packets  (local_packets),
-    .forward_packets(forward_packets)
+    .clk                 (clk),
+    .rst                 (rst),
+    .write_valid         (write_valid),
+    .write_flit          (write_flit),
+    .local_valid         (local_valid),
+    .local_take          (local_take),
+    .local_move          (local_move),
+    .local_flit          (local_flit),
+    .forward_valid       (forward_valid),
+    .forward_take        (forward_take),
+    .forward_move        (forward_move),
+    .forward_flit        (forward_flit),
+    .release_word        (release_word),
+    .local_packets       (local_packets),
+    .forward_packets     (forward_packets),
+    .write_index         (write_index),
+    .local_index         (local_index),
+    .forward_index       (forward_index),
+    .packet_write_index  (packet_write_index),
+    .packet_last_index   (packet_last_index),
+    .local_packet_index  (local_packet_index),
+    .forward_packet_index(forward_packet_index)
 );
