@@ -28,8 +28,10 @@ module tmb_async_fifo #(
   // A reset or flush on either side empties the whole FIFO. The side that clears raises its down flag
   // and a request, the peer zeroes its own pointer and acknowledges, and neither side moves its
   // pointer again until the other's down flag has dropped. Every field crosses as a flop output.
-  // The gray pointer that crosses is not reset. It jumps to zero only once the peer has acknowledged
-  // and so ignores it, because a jump taken at reset could reach the peer before the down flag.
+  // A reset zeroes the gray pointer in the clock that raises the down flag, and bits that leave one
+  // clock can settle one clock apart. So the receiver takes the gray pointer one clock after its
+  // synchronizer, and holds the down flag for that clock as it falls, so the pointer can never be
+  // seen ahead of the down flag, at its rise or at its fall.
   typedef enum logic [1:0] {
     SIDE_START,  // wait for the peer's acknowledge to drop
     SIDE_RAISE,  // request raised, wait for the acknowledge
@@ -62,6 +64,9 @@ module tmb_async_fifo #(
   side_state_e write_state;
   side_state_e write_state_next;
   crossing_t write_out;
+  crossing_t read_synced;
+  logic read_down_late;
+  logic [POINTER_BITS-1:0] read_gray_late;
   crossing_t read_seen;
   logic [POINTER_BITS-1:0] write_pointer;
   logic write_respond;
@@ -73,6 +78,9 @@ module tmb_async_fifo #(
   side_state_e read_state;
   side_state_e read_state_next;
   crossing_t read_out;
+  crossing_t write_synced;
+  logic write_down_late;
+  logic [POINTER_BITS-1:0] write_gray_late;
   crossing_t write_seen;
   logic [POINTER_BITS-1:0] read_pointer;
   logic read_respond;
@@ -90,8 +98,25 @@ module tmb_async_fifo #(
       .clk(write_clk),
       .rst(write_rst),
       .async_in(read_out),
-      .sync_out(read_seen)
+      .sync_out(read_synced)
   );
+
+  always_ff @(posedge write_clk) begin
+    if (write_rst) begin
+      read_down_late <= CROSSING_RESET.down;
+      read_gray_late <= CROSSING_RESET.gray;
+    end else begin
+      read_down_late <= read_synced.down;
+      read_gray_late <= read_synced.gray;
+    end
+  end
+
+  assign read_seen = '{
+          request: read_synced.request,
+          acknowledge: read_synced.acknowledge,
+          down: read_synced.down || read_down_late,
+          gray: read_gray_late
+      };
 
   assign write_respond = read_seen.request && read_seen.down;
   assign write_open = (write_state == SIDE_RUN) && !read_seen.down && !write_respond &&
@@ -134,6 +159,7 @@ module tmb_async_fifo #(
       write_out.request <= CROSSING_RESET.request;
       write_out.acknowledge <= CROSSING_RESET.acknowledge;
       write_out.down <= CROSSING_RESET.down;
+      write_out.gray <= CROSSING_RESET.gray;
       write_pointer <= '0;
     end else begin
       write_state <= write_state_next;
@@ -145,11 +171,6 @@ module tmb_async_fifo #(
       end else if (write_push) begin
         write_pointer <= write_pointer + 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge write_clk) begin
-    if (!write_rst) begin
       if ((write_state == SIDE_LOWER) || write_respond) begin
         write_out.gray <= '0;
       end else if (write_push) begin
@@ -173,8 +194,25 @@ module tmb_async_fifo #(
       .clk(read_clk),
       .rst(read_rst),
       .async_in(write_out),
-      .sync_out(write_seen)
+      .sync_out(write_synced)
   );
+
+  always_ff @(posedge read_clk) begin
+    if (read_rst) begin
+      write_down_late <= CROSSING_RESET.down;
+      write_gray_late <= CROSSING_RESET.gray;
+    end else begin
+      write_down_late <= write_synced.down;
+      write_gray_late <= write_synced.gray;
+    end
+  end
+
+  assign write_seen = '{
+          request: write_synced.request,
+          acknowledge: write_synced.acknowledge,
+          down: write_synced.down || write_down_late,
+          gray: write_gray_late
+      };
 
   assign read_respond = write_seen.request && write_seen.down;
   assign read_open = (read_state == SIDE_RUN) && !write_seen.down && !read_respond &&
@@ -218,6 +256,7 @@ module tmb_async_fifo #(
       read_out.request <= CROSSING_RESET.request;
       read_out.acknowledge <= CROSSING_RESET.acknowledge;
       read_out.down <= CROSSING_RESET.down;
+      read_out.gray <= CROSSING_RESET.gray;
       read_pointer <= '0;
     end else begin
       read_state <= read_state_next;
@@ -229,11 +268,6 @@ module tmb_async_fifo #(
       end else if (read_pop) begin
         read_pointer <= read_pointer + 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge read_clk) begin
-    if (!read_rst) begin
       if ((read_state == SIDE_LOWER) || read_respond) begin
         read_out.gray <= '0;
       end else if (read_pop) begin
