@@ -1008,7 +1008,8 @@ The stop cause and stop point are those of the latest stop of the run, and zero 
 START and CLEAR_STATUS clear them, and CLEAR_STATUS also clears the run flags.
 Every word of the response is taken in the clock in which the node controller decodes the READ_STATUS,
 so the response shows the node as it was in that one clock. Commands decoded earlier at the node have
-taken effect in it and later ones have not.
+taken effect in it and later ones have not. The dropped records and failing columns are taken one and
+two clocks later, when they cover exactly the reads compared by the decode clock.
 Counters saturate at their maximum and are cleared by START and CLEAR_STATUS. A read counts once in
 failing reads when its main or its spare-row syndrome is non-zero. Failing rows count each (element,
 row) pair with a failing read once, where a raw-view spare row counts as a row of its own. Failing columns

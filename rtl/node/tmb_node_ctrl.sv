@@ -595,9 +595,13 @@ module tmb_node_ctrl
   end
 
   // STATUS SNAPSHOT
-  // Every word of a READ_STATUS response comes from the clock of its decode.
+  // Every word of a READ_STATUS response comes from the clock of its decode. The fail capture
+  // counts dropped records one clock and failing columns two clocks after the compare, so those
+  // two counts are taken that much later to cover exactly the reads counted in the snapshot.
   word_t [STATUS_WORDS-1:0] status_live;
   word_t [STATUS_WORDS-1:0] status_snapshot;
+  logic status_take;
+  logic [1:0] status_late;  // clocks after the take
 
   assign status_live[0] = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
 
@@ -607,11 +611,31 @@ module tmb_node_ctrl
     end
   end
 
+  assign status_take = ctrl_state == CTRL_DECODE && request_opcode == OP_READ_STATUS;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status_late <= '0;
+    end else begin
+      status_late <= {status_late[0], status_take};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       status_snapshot <= '0;
-    end else if (ctrl_state == CTRL_DECODE && request_opcode == OP_READ_STATUS) begin
-      status_snapshot <= status_live;
+    end else begin
+      if (status_take) begin
+        status_snapshot <= status_live;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (status_late[0]) begin
+          status_snapshot[2+s*STATUS_WORDS_PER_SLOT][31:16] <= fail_ctrl.dropped[s];
+        end
+        if (status_late[1]) begin
+          status_snapshot[4+s*STATUS_WORDS_PER_SLOT][15:0] <= fail_ctrl.fail_cols[s];
+        end
+      end
     end
   end
 
