@@ -30,6 +30,7 @@ module tmb_node_ctrl
     tmb_seq_ctrl_if.ctrl  seq_ctrl [SLOTS],
     tmb_wrap_ctrl_if.ctrl wrap_ctrl[SLOTS],
     tmb_fail_ctrl_if.ctrl fail_ctrl,
+    input logic [SLOTS-1:0] last_issue,  // the last operation of the run issues
 
     // REDUNDANCY ANALYSIS
     output logic                   [SLOTS-1:0]      ra_run,
@@ -49,6 +50,7 @@ module tmb_node_ctrl
 
   localparam int PAYLOAD_COUNT_BITS = 6;
   localparam int STATUS_WORDS_PER_SLOT = 5;
+  localparam int STATUS_WORDS = 1 + SLOTS * STATUS_WORDS_PER_SLOT;
 
   ctrl_state_e ctrl_state;
   logic response_done;
@@ -167,6 +169,7 @@ module tmb_node_ctrl
   logic [STRIDE_BITS-1:0] stride_log2;
   logic configured;
   logic alg_rdw;
+  logic alg_operations;  // some element is not a pause
 
   start_flags_t [SLOTS-1:0] run_flags;
   word_t [SLOTS-1:0] run_background;
@@ -184,6 +187,8 @@ module tmb_node_ctrl
   logic [SLOTS-1:0] seq_power_request;
   logic [SLOTS-1:0] raw_view;
   logic [SLOTS-1:0] ra_repaired;
+  logic [SLOTS-1:0] last_issued;  // since START
+  logic [SLOTS-1:0] run_open;  // the last operation is still to issue
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_state
     assign array_state[s] = seq_ctrl[s].state;
@@ -216,6 +221,7 @@ module tmb_node_ctrl
   logic [4:0] decode_config_count;
   logic [STRIDE_BITS-1:0] decode_config_stride;
   logic decode_config_rdw;
+  logic decode_config_operations;
   logic decode_bp_index;
   logic decode_bp_data_enable;
   logic decode_bp_arm;
@@ -228,36 +234,38 @@ module tmb_node_ctrl
   tmb_node_decode #(
       .NODE_ID(NODE_ID)
   ) decode (
-      .opcode         (request_opcode),
-      .length         (request_length),
-      .received       (received),
-      .slot_mask      (request_slots),
-      .payload        (payload[MAX_ELEMENTS:0]),
-      .array_state    (array_state),
-      .configured     (configured),
-      .budget         (budget),
-      .occupancy      (fail_ctrl.occupancy),
-      .alg_rdw        (alg_rdw),
-      .raw_view       (raw_view),
-      .ra_repaired    (ra_repaired),
-      .status         (decode_status),
-      .acted          (decode_acted),
-      .refused        (decode_refused),
-      .acted_count    (decode_acted_count),
-      .flag_response  (decode_flag_response),
-      .response_length(decode_response_length),
-      .target_slot    (decode_target_slot),
-      .config_count   (decode_config_count),
-      .config_stride  (decode_config_stride),
-      .config_rdw     (decode_config_rdw),
-      .bp_index       (decode_bp_index),
-      .bp_data_enable (decode_bp_data_enable),
-      .bp_arm         (decode_bp_arm),
-      .bp_target_slot (decode_bp_slot),
-      .bp_target_row  (decode_bp_row),
-      .bp_target_mask (decode_bp_mask),
-      .fail_returned  (decode_fail_returned),
-      .fail_left      (decode_fail_left)
+      .opcode           (request_opcode),
+      .length           (request_length),
+      .received         (received),
+      .slot_mask        (request_slots),
+      .payload          (payload[MAX_ELEMENTS:0]),
+      .array_state      (array_state),
+      .run_open         (run_open),
+      .configured       (configured),
+      .budget           (budget),
+      .occupancy        (fail_ctrl.occupancy),
+      .alg_rdw          (alg_rdw),
+      .raw_view         (raw_view),
+      .ra_repaired      (ra_repaired),
+      .status           (decode_status),
+      .acted            (decode_acted),
+      .refused          (decode_refused),
+      .acted_count      (decode_acted_count),
+      .flag_response    (decode_flag_response),
+      .response_length  (decode_response_length),
+      .target_slot      (decode_target_slot),
+      .config_count     (decode_config_count),
+      .config_stride    (decode_config_stride),
+      .config_rdw       (decode_config_rdw),
+      .config_operations(decode_config_operations),
+      .bp_index         (decode_bp_index),
+      .bp_data_enable   (decode_bp_data_enable),
+      .bp_arm           (decode_bp_arm),
+      .bp_target_slot   (decode_bp_slot),
+      .bp_target_row    (decode_bp_row),
+      .bp_target_mask   (decode_bp_mask),
+      .fail_returned    (decode_fail_returned),
+      .fail_left        (decode_fail_left)
   );
 
   // VERDICT REGISTERS
@@ -271,6 +279,7 @@ module tmb_node_ctrl
   logic [4:0] verdict_config_count;
   logic [STRIDE_BITS-1:0] verdict_config_stride;
   logic verdict_config_rdw;
+  logic verdict_config_operations;
   logic verdict_bp_index;
   logic verdict_bp_data_enable;
   logic verdict_bp_arm;
@@ -293,6 +302,7 @@ module tmb_node_ctrl
       verdict_config_count <= '0;
       verdict_config_stride <= '0;
       verdict_config_rdw <= 1'b0;
+      verdict_config_operations <= 1'b0;
       verdict_bp_index <= 1'b0;
       verdict_bp_data_enable <= 1'b0;
       verdict_bp_arm <= 1'b0;
@@ -313,6 +323,7 @@ module tmb_node_ctrl
       verdict_config_count <= decode_config_count;
       verdict_config_stride <= decode_config_stride;
       verdict_config_rdw <= decode_config_rdw;
+      verdict_config_operations <= decode_config_operations;
       verdict_bp_index <= decode_bp_index;
       verdict_bp_data_enable <= decode_bp_data_enable;
       verdict_bp_arm <= decode_bp_arm;
@@ -391,6 +402,25 @@ module tmb_node_ctrl
     end
   end
 
+  // RUN END
+  // The stop pulse reaches the sequencer the clock after the decode, so a last operation issued in
+  // the decode clock already closes the run for a STOP. A run of pauses alone has none to issue.
+  assign run_open = ~(last_issued | last_issue);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_issued <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (start_pulse[s]) begin
+          last_issued[s] <= !alg_operations;
+        end else if (last_issue[s]) begin
+          last_issued[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // RUN SETTINGS
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -427,6 +457,7 @@ module tmb_node_ctrl
       stride_log2 <= '0;
       configured <= 1'b0;
       alg_rdw <= 1'b0;
+      alg_operations <= 1'b0;
     end else if (execute_ok && request_opcode == OP_CONFIG_ALG) begin
       for (int e = 0; e < MAX_ELEMENTS; e++) begin
         elements[e] <= (5'(e) < verdict_config_count) ? march_element_t'(payload[e+1]) : '0;
@@ -435,6 +466,7 @@ module tmb_node_ctrl
       stride_log2 <= verdict_config_stride;
       configured <= 1'b1;
       alg_rdw <= verdict_config_rdw;
+      alg_operations <= verdict_config_operations;
     end
   end
 
@@ -562,6 +594,51 @@ module tmb_node_ctrl
     assign slot_status[s][4] = seq_ctrl[s].run_cycles;
   end
 
+  // STATUS SNAPSHOT
+  // Every word of a READ_STATUS response comes from the clock of its decode. The fail capture
+  // counts dropped records one clock and failing columns two clocks after the compare, so those
+  // two counts are taken that much later to cover exactly the reads counted in the snapshot.
+  word_t [STATUS_WORDS-1:0] status_live;
+  word_t [STATUS_WORDS-1:0] status_snapshot;
+  logic status_take;
+  logic [1:0] status_late;  // clocks after the take
+
+  assign status_live[0] = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_status_live
+    for (genvar j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin : g_word
+      assign status_live[1+s*STATUS_WORDS_PER_SLOT+j] = slot_status[s][j];
+    end
+  end
+
+  assign status_take = ctrl_state == CTRL_DECODE && request_opcode == OP_READ_STATUS;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status_late <= '0;
+    end else begin
+      status_late <= {status_late[0], status_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status_snapshot <= '0;
+    end else begin
+      if (status_take) begin
+        status_snapshot <= status_live;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (status_late[0]) begin
+          status_snapshot[2+s*STATUS_WORDS_PER_SLOT][31:16] <= fail_ctrl.dropped[s];
+        end
+        if (status_late[1]) begin
+          status_snapshot[4+s*STATUS_WORDS_PER_SLOT][15:0] <= fail_ctrl.fail_cols[s];
+        end
+      end
+    end
+  end
+
   // RESPONSE PAYLOAD
   logic [5:0] payload_index;
   word_t payload_word;
@@ -570,11 +647,9 @@ module tmb_node_ctrl
   repair_t ra_read;
 
   always_comb begin
-    status_word = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin
-        if (payload_index == 6'(1 + s * STATUS_WORDS_PER_SLOT + j)) status_word = slot_status[s][j];
-      end
+    status_word = status_snapshot[0];
+    for (int w = 1; w < STATUS_WORDS; w++) begin
+      if (payload_index == 6'(w)) status_word = status_snapshot[w];
     end
   end
 
