@@ -29,13 +29,14 @@ endef
 
 .SECONDARY:
 
-.PHONY: all check counterexamples ring pipeline ring_no_tail_return pipeline_retry_zero clean
+.PHONY: all check counterexamples ring pipeline ring_no_tail_return ring_level_hold \
+	pipeline_retry_zero clean
 
 all: check counterexamples
 
 check: ring pipeline
 
-counterexamples: ring_no_tail_return pipeline_retry_zero
+counterexamples: ring_no_tail_return ring_level_hold pipeline_retry_zero
 
 ring: $(BUILD_DIR)/ring
 	$(call run_checker,ring)
@@ -46,6 +47,9 @@ pipeline: $(BUILD_DIR)/pipeline
 ring_no_tail_return: $(BUILD_DIR)/ring_no_tail_return
 	$(call run_counterexample,ring_no_tail_return,capture strobe precedes a scan load)
 
+ring_level_hold: $(BUILD_DIR)/ring_level_hold
+	$(call run_counterexample,ring_level_hold,capture strobe precedes a scan load)
+
 pipeline_retry_zero: $(BUILD_DIR)/pipeline_retry_zero
 	$(call run_counterexample,pipeline_retry_zero,duplicated or out of order)
 
@@ -54,6 +58,10 @@ pipeline_retry_zero: $(BUILD_DIR)/pipeline_retry_zero
 $(BUILD_DIR)/ring_no_tail_return.m: ring.m | $(BUILD_DIR)
 	sed 's/^\(  SCAN_TAIL_RETURN *: *\)true;/\1false;/' $< > $@
 	grep -q '^  SCAN_TAIL_RETURN *: *false;' $@
+
+$(BUILD_DIR)/ring_level_hold.m: ring.m | $(BUILD_DIR)
+	sed 's/^\(  CAPTURE_TAG *: *\)true;/\1false;/' $< > $@
+	grep -q '^  CAPTURE_TAG *: *false;' $@
 
 $(BUILD_DIR)/pipeline_retry_zero.m: pipeline.m | $(BUILD_DIR)
 	sed 's/^\(  RETRY_KEEPS_ACK *: *\)true;/\1false;/' $< > $@
@@ -76,6 +84,7 @@ $(BUILD_DIR):
 # Only the models' own outputs, because the build folder may be shared.
 clean:
 	rm -f $(addprefix $(BUILD_DIR)/,ring ring.c ring.log pipeline pipeline.c pipeline.log) \
-	  $(addprefix $(BUILD_DIR)/,$(addsuffix .m,ring_no_tail_return pipeline_retry_zero)) \
+	  $(addprefix $(BUILD_DIR)/,$(addsuffix .m,ring_no_tail_return ring_level_hold pipeline_retry_zero)) \
 	  $(addprefix $(BUILD_DIR)/,ring_no_tail_return ring_no_tail_return.c ring_no_tail_return.log) \
+	  $(addprefix $(BUILD_DIR)/,ring_level_hold ring_level_hold.c ring_level_hold.log) \
 	  $(addprefix $(BUILD_DIR)/,pipeline_retry_zero pipeline_retry_zero.c pipeline_retry_zero.log)

@@ -11,14 +11,21 @@ const
   MERGE_ENTRIES : 1;
   TAP_SLOTS     : 1;     -- egress responses of the TAP port
   PAR_SLOTS     : 2;     -- egress responses of the parallel port
-  SCRIPT_LEN    : 4;
+  SCRIPT_LEN    : 6;
   RING_CMDS     : 3;     -- commands of both scripts that enter the ring
-  SCANS         : 2;     -- scan data packets of the parallel script
+  SCANS         : 3;     -- scan data packets of the parallel script
+  CAPTURES      : 2;     -- SCAN_CAPTURE commands of the parallel script
   MAX_SUM       : 6;
 
-  -- Capture waits until the tail of every injected scan packet is back at
-  -- the root. Set to false to see capture overtake a load.
+  -- Capture waits until the tail of every scan packet injected ahead of it
+  -- is back at the root. Set to false to see capture overtake a load.
   SCAN_TAIL_RETURN : true;
+
+  -- A scan packet carries the number of captures accepted before it was
+  -- injected, and a node stages it until it has seen that many strobes. Set
+  -- to false to hold instead every packet that reaches a node while a
+  -- capture waits, as a level from the root would.
+  CAPTURE_TAG : true;
 
 type
   node_t   : 0..NODES-1;
@@ -30,6 +37,7 @@ type
   gcount_t : 0..RING_CMDS;
   scan_t   : 0..SCANS-1;
   scount_t : 0..SCANS;
+  gen_t    : 0..CAPTURES;         -- captures accepted or strobes seen
   cdepth_t : 0..CMD_DEPTH;
   rdepth_t : 0..RSP_DEPTH;
   egress_t : 0..PAR_SLOTS;
@@ -47,6 +55,7 @@ type
     seq  : seq_t;
     gid  : gid_t;                 -- commands only
     pass : boolean;               -- tails only
+    gen  : gen_t;                 -- heads only
   end;
 
   rflit_t : record
@@ -65,6 +74,7 @@ type
   slot_t : record
     seq   : seq_t;
     ready : boolean;              -- tail arrived with pass
+    gen   : gen_t;                -- strobes to see before it shifts
   end;
 
   merge_t : record
@@ -100,6 +110,9 @@ var
   gid_next    : gcount_t;
   scan_inj    : scount_t;
   scan_ret    : scount_t;
+  scan_gen    : array [scan_t] of gen_t;   -- captures accepted before injection
+  cap_taken   : gen_t;
+  cap_ahead   : scount_t;         -- scan packets injected ahead of the capture
   root_phase  : rphase_t;
   root_port   : port_t;
   root_seq    : seq_t;
@@ -124,6 +137,7 @@ var
   slcnt     : array [node_t] of 0..SLOTS;
   scan_fin  : array [node_t] of array [scan_t] of boolean;  -- shifted or dropped
   setup_ran : array [node_t] of boolean;
+  strobes   : array [node_t] of gen_t;
 
   -- MERGE UNIT
   mtab      : array [entry_t] of merge_t;
@@ -133,7 +147,7 @@ var
 
 function script_len(p : port_t) : step_t;
 begin
-  if p = TAP then return 3; else return 4; end;
+  if p = TAP then return 3; else return 6; end;
 end;
 
 function script_op(p : port_t; s : seq_t) : op_t;
@@ -149,8 +163,10 @@ begin
     switch s
       case 0: return OP_SCAN_SETUP;
       case 1: return OP_SCAN_DATA;
-      case 2: return OP_SCAN_DATA;
-      case 3: return OP_CAPTURE;
+      case 2: return OP_CAPTURE;
+      case 3: return OP_SCAN_DATA;
+      case 4: return OP_SCAN_DATA;
+      case 5: return OP_CAPTURE;
       else return OP_NONE;
     end;
   end;
@@ -189,7 +205,7 @@ end;
 
 function scan_index(s : seq_t) : scan_t;
 begin
-  return s - 1;
+  if s = 1 then return 0; else return s - 2; end;
 end;
 
 -- per-node status carried by a part of a multicast response
@@ -232,9 +248,21 @@ begin
   end;
 end;
 
+-- A slice is due once its node has seen every strobe it waits for.
+function slot_due(n : node_t; i : 0..SLOTS-1) : boolean;
+begin
+  return slot[n][i].gen <= strobes[n];
+end;
+
+-- Slices staged for a later pattern leave the idle flag set.
 function node_idle(n : node_t) : boolean;
 begin
-  return slcnt[n] = 0;
+  return forall i : 0..SLOTS-1 do i >= slcnt[n] | !slot_due(n, i) end;
+end;
+
+function capture_open() : boolean;
+begin
+  return root_phase != RT_IDLE & script_op(root_port, root_seq) = OP_CAPTURE;
 end;
 
 function merge_free() : boolean;
@@ -372,6 +400,7 @@ begin
   undefine last_rsp;
   undefine slot;
   undefine mtab;
+  undefine scan_gen;
 
   tap_stop := stall;
   for p : port_t do
@@ -388,6 +417,8 @@ begin
   gid_next := 0;
   scan_inj := 0;
   scan_ret := 0;
+  cap_taken := 0;
+  undefine cap_ahead;
   root_phase := RT_IDLE;
 
   for n : node_t do
@@ -399,6 +430,7 @@ begin
     slcnt[n] := 0;
     for k : scan_t do scan_fin[n][k] := false; end;
     setup_ran[n] := false;
+    strobes[n] := 0;
   end;
   for l : rlink_t do
     rcnt[l] := 0;
@@ -482,13 +514,18 @@ ruleset p : port_t do
     root_phase := RT_FENCE;
     root_port := p;
     root_seq := fr_seq[p];
+    if script_op(p, fr_seq[p]) = OP_CAPTURE then
+      cap_taken := cap_taken + 1;
+      cap_ahead := scan_inj;
+    end;
     fr_state[p] := FR_IDLE;
     undefine fr_seq[p];
   end;
 end;
 
+-- Scan data may pass a SCAN_CAPTURE that waits, but no other root command.
 rule "inject scan head"
-  fr_state[PAR] = FR_HEAD & root_phase = RT_IDLE & !arb_lock & ccred[0] > 0
+  fr_state[PAR] = FR_HEAD & (root_phase = RT_IDLE | capture_open()) & !arb_lock & ccred[0] > 0
 ==>
 var f : cflit_t;
 begin
@@ -496,6 +533,8 @@ begin
   f.kind := F_HEAD;
   f.port := PAR;
   f.seq := fr_seq[PAR];
+  f.gen := cap_taken;
+  scan_gen[scan_index(fr_seq[PAR])] := cap_taken;
   cpush(0, f);
   arb_lock := true;
   scan_inj := scan_inj + 1;
@@ -552,8 +591,8 @@ begin
   end;
 end;
 
-rule "root sees every scan tail back"
-  root_phase = RT_TAILS & scan_ret = scan_inj
+rule "root sees the scan tails ahead of the capture back"
+  root_phase = RT_TAILS & scan_ret >= cap_ahead
 ==>
 begin
   root_phase := RT_NODES;
@@ -566,14 +605,16 @@ var none : mask_t;
 begin
   for n : node_t do
     for k : scan_t do
-      if k < scan_inj & scan_pass[k] & !scan_fin[n][k] then
+      if k < scan_inj & scan_gen[k] < cap_taken & scan_pass[k] & !scan_fin[n][k] then
         error "capture strobe precedes a scan load";
       end;
     end;
+    strobes[n] := strobes[n] + 1;
   end;
   for n : node_t do none[n] := false; end;
   queue_response(root_port, root_seq, SRC_ROOT, none, none, 0);
   root_phase := RT_IDLE;
+  undefine cap_ahead;
   undefine root_port;
   undefine root_seq;
 end;
@@ -600,6 +641,13 @@ ruleset n : node_t do
         if in_mask(PAR, 0, n) & !setup_ran[n] then error "scan data staged before an earlier scan command ran"; end;
         slot[n][slcnt[n]].seq := f.seq;
         slot[n][slcnt[n]].ready := false;
+        if CAPTURE_TAG then
+          slot[n][slcnt[n]].gen := f.gen;
+        elsif capture_open() then
+          slot[n][slcnt[n]].gen := cap_taken;
+        else
+          slot[n][slcnt[n]].gen := strobes[n];
+        end;
         slcnt[n] := slcnt[n] + 1;
       case F_TAIL:
         if slcnt[n] = 0 then error "scan tail with nothing staged"; end;
@@ -676,12 +724,13 @@ ruleset n : node_t do
   end;
 
   rule "scan unit shifts slice"
-    slcnt[n] > 0 & slot[n][0].ready
+    slcnt[n] > 0 & slot[n][0].ready & slot_due(n, 0)
   ==>
   var s : seq_t;
   begin
     s := slot[n][0].seq;
     if !scan_pass[scan_index(s)] then error "slice of a failed scan packet shifted"; end;
+    if scan_gen[scan_index(s)] > strobes[n] then error "scan load shifted before the capture ahead of it"; end;
     if scan_fin[n][scan_index(s)] then error "scan slice shifted twice"; end;
     for k : scan_t do
       if k < scan_index(s) & !scan_fin[n][k] then error "scan slices shifted out of order"; end;
@@ -776,7 +825,7 @@ end;
 -- Quiescent end state. Any other state without an enabled rule is a deadlock.
 rule "all answered"
   port_done(TAP) & port_done(PAR) & root_phase = RT_IDLE & outstanding = 0 &
-  (forall n : node_t do ccnt[n] = 0 & nccnt[n] = 0 & slcnt[n] = 0 &
+  (forall n : node_t do ccnt[n] = 0 & nccnt[n] = 0 & slcnt[n] = 0 & strobes[n] = CAPTURES &
                         (forall k : scan_t do scan_fin[n][k] end) end) &
   (forall l : rlink_t do rcnt[l] = 0 end) &
   (forall e : entry_t do !mtab[e].valid end)
@@ -795,8 +844,15 @@ invariant "response credits conserved"
 invariant "egress slots conserved"
   forall p : port_t do eg_free[p] + eg_resv[p] + eg_occ[p] = egress_slots(p) end;
 
-invariant "no ring injection while a root command runs"
-  root_phase != RT_IDLE -> !arb_lock;
+invariant "no ring injection while a root command other than capture runs"
+  root_phase != RT_IDLE & !capture_open() -> !arb_lock;
+
+invariant "a staged slice waits for at most the next strobe"
+  forall n : node_t do
+    forall i : 0..SLOTS-1 do
+      i >= slcnt[n] | (slot[n][i].gen >= strobes[n] & slot[n][i].gen <= strobes[n] + 1)
+    end
+  end;
 
 invariant "scan tails never outrun their heads"
   scan_ret <= scan_inj;
@@ -819,7 +875,21 @@ cover "root command waits on its fence"
   root_phase = RT_FENCE & outstanding > 0;
 
 cover "capture waits for a scan tail"
-  root_phase = RT_TAILS & scan_ret < scan_inj;
+  root_phase = RT_TAILS & scan_ret < cap_ahead;
+
+cover "scan load injected while a capture waits for its tails"
+  root_phase = RT_TAILS & scan_ret < cap_ahead & scan_inj > cap_ahead;
+
+cover "next load staged behind a slice that waits to shift"
+  capture_open() &
+  exists n : node_t do slcnt[n] = SLOTS & slot_due(n, 0) & !slot_due(n, 1) end;
+
+cover "scan head stalls with both halves full while a capture waits"
+  capture_open() &
+  exists n : node_t do
+    slcnt[n] = SLOTS & ccnt[n] > 0 & cbuf[n][0].kind = F_HEAD & !cloc[n] &
+    (exists i : 0..SLOTS-1 do !slot_due(n, i) end)
+  end;
 
 cover "scan head held behind a scan command"
   exists n : node_t do ccnt[n] > 0 & cbuf[n][0].kind = F_HEAD & !cloc[n] & scan_class_held(n) end;
