@@ -242,8 +242,6 @@ module tmb_node
   end
 
   // SCAN DELIVERY
-  // The hold input stays low here. Ring injection is fenced while SCAN_CAPTURE waits, so no scan
-  // packet reaches a node between the capture's acceptance and its strobe.
   tmb_scan_node #(
       .NODE_ID(NODE_ID)
   ) scan (
@@ -256,7 +254,6 @@ module tmb_node
       .config_compare      (scan_compare),
       .config_compare_mask (scan_compare_mask),
       .capture_strobe      (capture_strobe),
-      .capture_hold        (1'b0),
       .scan_idle           (scan_idle),
       .report              (scan_report),
       .scan_clk            (scan_clk),

@@ -156,6 +156,7 @@ module tmb_inject
   logic class_known;
   logic class_root;
   logic class_scan;
+  logic class_capture;
   logic b_first_leave;
 
   // Field views of whole words, of which only a few fields are read
@@ -175,6 +176,7 @@ module tmb_inject
       class_known <= 1'b0;
       class_root <= 1'b0;
       class_scan <= 1'b0;
+      class_capture <= 1'b0;
     end else begin
       if (in_accept) begin
         a_valid <= 1'b1;
@@ -183,8 +185,9 @@ module tmb_inject
       end
       if (in_accept && expect_command) begin
         class_known <= 1'b1;
-        class_root  <= in_info.root;
-        class_scan  <= in_info.scan_data;
+        class_root <= in_info.root;
+        class_scan <= in_info.scan_data;
+        class_capture <= in_command.opcode == OP_SCAN_CAPTURE;
       end else if (b_first_leave) begin
         class_known <= 1'b0;
       end
@@ -212,11 +215,16 @@ module tmb_inject
   logic  credit_ok;
   logic  outstanding_zero;
   logic  root_claim;
+  logic  capture_held;
+  logic  scan_clear;
+  logic  packet_clear;
 
   assign b_route = route_t'(b_flit.data);
   assign a_command = command_t'(a_flit.data);
   assign b_multicast = b_route.broadcast && !class_scan;
   assign ring_clear = !root_busy && !root_claim;
+  assign scan_clear = ring_clear || capture_held;
+  assign packet_clear = class_scan ? scan_clear : ring_clear;
 
   always_comb begin
     b_to_ring = 1'b0;
@@ -225,7 +233,7 @@ module tmb_inject
     if (b_valid && b_flit.first) begin
       if (class_known && class_root) begin
         b_root_valid = outstanding_zero;
-      end else if (class_known && credit_ok && ring_clear) begin
+      end else if (class_known && credit_ok && packet_clear) begin
         alloc_valid = b_multicast;
         b_to_ring   = !b_multicast || alloc_ready;
       end
@@ -290,6 +298,32 @@ module tmb_inject
     end
   end
 
+  // CAPTURE PASSING
+  // Scan data may pass a SCAN_CAPTURE that the root holds. Scan packets come only from the
+  // parallel port, whose epoch is always zero, and have no response on the ring, so their epoch
+  // tag carries the count of captures handed over before them instead. Each node compares it with
+  // the strobes it has seen to tell which pattern a packet belongs to.
+  logic   capture_handover;
+  epoch_t capture_epoch;
+
+  assign capture_handover = b_to_root && b_flit.first && class_capture;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      capture_held  <= 1'b0;
+      capture_epoch <= '0;
+    end else begin
+      if (b_to_root && b_flit.first) begin
+        capture_held <= class_capture;
+      end else if (ring_clear) begin
+        capture_held <= 1'b0;
+      end
+      if (capture_handover) begin
+        capture_epoch <= capture_epoch + 1'b1;
+      end
+    end
+  end
+
   // OUTSTANDING RING COMMANDS
   logic [OUTSTANDING_BITS-1:0] outstanding;
   logic outstanding_up;
@@ -326,6 +360,9 @@ module tmb_inject
   always_ff @(posedge clk) begin
     if (b_to_ring) begin
       ring_flit <= b_flit;
+      if (class_scan) begin
+        ring_flit.epoch <= capture_epoch;
+      end
     end
   end
 
@@ -334,28 +371,39 @@ module tmb_inject
 
   // SCAN RETURN
   // Every scan packet comes back from the last node. It is only counted, and its words are
-  // sunk at once.
+  // sunk at once. Tails return in injection order, so the packets ahead of a capture are the
+  // next ones to return after its handover.
   logic [SCAN_COUNT_BITS-1:0] scan_sent;
   logic [SCAN_COUNT_BITS-1:0] scan_returned;
+  logic [SCAN_COUNT_BITS-1:0] scan_ahead;
+  logic return_tail;
   logic return_credit;
+
+  assign return_tail = return_valid && return_last;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       scan_sent <= '0;
       scan_returned <= '0;
+      scan_ahead <= '0;
       return_credit <= 1'b0;
     end else begin
       if (b_to_ring && b_flit.first && class_scan) begin
         scan_sent <= scan_sent + 1'b1;
       end
-      if (return_valid && return_last) begin
+      if (return_tail) begin
         scan_returned <= scan_returned + 1'b1;
+      end
+      if (capture_handover) begin
+        scan_ahead <= scan_sent - scan_returned - SCAN_COUNT_BITS'(return_tail);
+      end else if (return_tail && scan_ahead != '0) begin
+        scan_ahead <= scan_ahead - 1'b1;
       end
       return_credit <= return_valid;
     end
   end
 
   assign ring_return.credit = return_credit;
-  assign scan_quiet = (scan_sent == scan_returned);
+  assign scan_quiet = (scan_ahead == '0);
 
 endmodule

@@ -166,9 +166,11 @@ module tmb_root_ctrl
   word_t [1:0] repair_words;
 
   // SCAN CAPTURE
-  // The idle flags are taken only after every injected scan tail is back, and only once they have
-  // held for IDLE_SETTLE clocks. That covers their two-register sideband delay and a node that
-  // is between two words of a packet still in its router.
+  // The idle flags are taken only after the tail of every scan packet injected ahead of the capture
+  // is back, and only once they have held for IDLE_SETTLE clocks. That covers their two-register
+  // sideband delay and a node that is between two words of a packet still in its router. Scan
+  // packets injected after the capture may arrive meanwhile, and the nodes leave them out of the
+  // idle flags.
   localparam int IDLE_SETTLE = 4;
   localparam int SETTLE_BITS = $clog2(IDLE_SETTLE + 1);
 

@@ -20,7 +20,6 @@ module tmb_scan_node
 
     // ROOT SIDEBAND
     input  logic capture_strobe,
-    input  logic capture_hold,    // packets started now wait for the next strobe
     output logic scan_idle,
 
     // RESULTS
@@ -83,8 +82,23 @@ module tmb_scan_node
     end
   end
 
+  // CAPTURE EPOCH
+  // A scan packet's epoch tag counts the captures accepted before it was injected. A packet whose
+  // tag differs from the strobes seen here was injected after a SCAN_CAPTURE that has not strobed
+  // yet, so it is staged for the next pattern. The tag is never more than one capture ahead.
+  epoch_t strobe_epoch;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      strobe_epoch <= '0;
+    end else if (capture_strobe) begin
+      strobe_epoch <= strobe_epoch + 1'b1;
+    end
+  end
+
   // STAGING SLOTS
   slot_state_e [1:0] slot_state;
+  epoch_t [1:0] slot_epoch;
   logic [1:0] slot_late;
   logic [1:0][ENTRY_BITS-1:0] slot_count;
   slice_t stage[2][ENTRIES];
@@ -119,7 +133,6 @@ module tmb_scan_node
   // Engine side of the slots
   logic release_slot;
   logic start_shift;
-  logic capture_clear;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -128,14 +141,14 @@ module tmb_scan_node
       fill_count  <= '0;
       word_index  <= '0;
       slot_state  <= {SLOT_EMPTY, SLOT_EMPTY};
-      slot_late   <= '0;
+      slot_epoch  <= '0;
       slot_count  <= '0;
     end else begin
       // Fill side
       if (take_first) begin
         input_state <= scan_flits.flit.last ? INPUT_ROUTE : INPUT_COMMAND;
         slot_state[fill_slot] <= scan_flits.flit.last ? SLOT_EMPTY : SLOT_FILLING;
-        slot_late[fill_slot] <= capture_hold;
+        slot_epoch[fill_slot] <= scan_flits.flit.epoch;
         fill_count <= '0;
         word_index <= '0;
       end else begin
@@ -168,11 +181,11 @@ module tmb_scan_node
       if (release_slot) begin
         slot_state[shift_slot] <= SLOT_EMPTY;
       end
-      if (capture_clear) begin
-        slot_late <= '0;
-      end
     end
   end
+
+  assign slot_late[0] = slot_epoch[0] != strobe_epoch;
+  assign slot_late[1] = slot_epoch[1] != strobe_epoch;
 
   always_ff @(posedge clk) begin
     if (take_slice) begin
@@ -204,7 +217,6 @@ module tmb_scan_node
   assign shift_ready = slot_state[shift_slot] == SLOT_READY && !slot_late[shift_slot];
   assign capture_go = engine_state == ENGINE_IDLE && (capture_pending || capture_strobe);
   assign start_shift = engine_state == ENGINE_IDLE && !capture_go && shift_ready;
-  assign capture_clear = capture_strobe;
 
   // In compare mode a stimulus entry is followed by its expected entry. A packet with an odd
   // number of vectors shifts its last stimulus without a compare.
@@ -364,12 +376,14 @@ module tmb_scan_node
   assign report[3] = WORD_BITS'(fail_chains);
 
   // IDLE FLAG
-  // Slots started under the hold belong to the next pattern, so they do not keep the node busy.
+  // Packets of the next pattern do not keep the node busy, so the capture ahead of them can go.
   logic [1:0] slot_busy;
+  logic flit_due;
 
   assign slot_busy[0] = slot_state[0] != SLOT_EMPTY && !slot_late[0];
   assign slot_busy[1] = slot_state[1] != SLOT_EMPTY && !slot_late[1];
+  assign flit_due = scan_flits.valid && scan_flits.flit.epoch == strobe_epoch;
   assign scan_idle = engine_state == ENGINE_IDLE && !capture_pending && !capture_strobe &&
-      slot_busy == '0 && !(scan_flits.valid && !capture_hold);
+      slot_busy == '0 && !flit_due;
 
 endmodule

@@ -36,7 +36,8 @@ module tmb_inject_checker
     input logic                       return_valid,
     input flit_t                      return_flit,
     input logic  [               7:0] scan_sent,
-    input logic  [               7:0] scan_returned
+    input logic  [               7:0] scan_returned,
+    input logic  [               7:0] scan_ahead
 );
 
   // FRAMER HANDSHAKES
@@ -136,9 +137,33 @@ module tmb_inject_checker
   else $error("tmb_inject: outstanding count overflow");
 
   // FENCE
+  // The opcode of the root command in progress, taken from its second flit
+  logic root_second;
+  logic [OPCODE_BITS-1:0] root_opcode;
+  command_t b_command;
+
+  assign b_command = command_t'(b_flit.data);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      root_second <= 1'b0;
+      root_opcode <= '0;
+    end else if (b_to_root) begin
+      root_second <= b_flit.first;
+      if (root_second) begin
+        root_opcode <= b_command.opcode;
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (rst)
-      b_to_ring && b_flit.first |-> !root_busy && !root_claim)
-  else $error("tmb_inject: ring packet injected while a root command runs");
+      b_to_ring && b_flit.first && !class_scan |-> !root_busy && !root_claim)
+  else $error("tmb_inject: ring command injected while a root command runs");
+
+  assert property (@(posedge clk) disable iff (rst)
+      b_to_ring && b_flit.first && class_scan && (root_busy || root_claim)
+      |-> root_opcode == OP_SCAN_CAPTURE)
+  else $error("tmb_inject: scan data passed a root command other than SCAN_CAPTURE");
 
   assert property (@(posedge clk) disable iff (rst) b_to_root && b_flit.first |-> outstanding == '0)
   else $error("tmb_inject: root command passed before the ring commands were answered");
@@ -182,6 +207,34 @@ module tmb_inject_checker
       ring_valid |-> (ring_flit.first == !ring_open)
       && (ring_flit.first || (ring_flit.port == ring_port && ring_flit.epoch == ring_epoch)))
   else $error("tmb_inject: ring packet framing or tags broken");
+
+  // CAPTURE EPOCH
+  // Scan packets carry the count of SCAN_CAPTURE commands handed to the root before them.
+  epoch_t captures_taken;
+  logic   ring_first_scan;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      captures_taken <= '0;
+    end else if (b_to_root && root_second && b_command.opcode == OP_SCAN_CAPTURE) begin
+      captures_taken <= captures_taken + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ring_first_scan <= 1'b0;
+    end else begin
+      ring_first_scan <= b_to_ring && b_flit.first && class_scan;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      ring_valid && ring_flit.first && ring_first_scan |-> ring_flit.epoch == captures_taken)
+  else $error("tmb_inject: scan packet tagged with the wrong capture count");
+
+  assert property (@(posedge clk) disable iff (rst) scan_ahead <= 8'(scan_sent - scan_returned))
+  else $error("tmb_inject: more scan packets ahead of the capture than are on the ring");
 
   // SCAN RETURN
   logic return_open;
@@ -243,5 +296,6 @@ bind tmb_inject tmb_inject_checker #(
     .return_valid  (return_valid),
     .return_flit   (return_flit),
     .scan_sent     (scan_sent),
-    .scan_returned (scan_returned)
+    .scan_returned (scan_returned),
+    .scan_ahead    (scan_ahead)
 );

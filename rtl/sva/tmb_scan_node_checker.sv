@@ -4,22 +4,38 @@
 module tmb_scan_node_checker
   import tmb_pkg::*;
 (
-    input logic        clk,
-    input logic        rst,
-    input logic        flit_valid,
-    input logic        flit_ready,
-    input flit_t       flit,
-    input logic  [1:0] slot_state_0,
-    input logic  [1:0] slot_state_1,
-    input logic        gate_enable,
-    input logic        scan_enable,
-    input logic  [7:0] scan_in,
-    input logic        capture_strobe,
-    input logic        scan_idle
+    input logic         clk,
+    input logic         rst,
+    input logic         flit_valid,
+    input logic         flit_ready,
+    input flit_t        flit,
+    input logic   [1:0] slot_state_0,
+    input logic   [1:0] slot_state_1,
+    input logic         gate_enable,
+    input logic         scan_enable,
+    input logic   [7:0] scan_in,
+    input logic         capture_strobe,
+    input logic         scan_idle,
+    input logic         fill_slot,
+    input logic         shift_slot,
+    input logic         start_shift,
+    input epoch_t       slot_epoch_0,
+    input epoch_t       slot_epoch_1,
+    input epoch_t       strobe_epoch,
+    input logic   [1:0] slot_busy
 );
 
+  localparam logic [1:0] EMPTY = 2'd0;
   localparam logic [1:0] SHIFTING = 2'd3;
   localparam logic [1:0] READY = 2'd2;
+
+  logic [1:0] fill_state;
+  logic [1:0] shift_state;
+  epoch_t shift_epoch;
+
+  assign fill_state  = fill_slot ? slot_state_1 : slot_state_0;
+  assign shift_state = shift_slot ? slot_state_1 : slot_state_0;
+  assign shift_epoch = shift_slot ? slot_epoch_1 : slot_epoch_0;
 
   // HANDSHAKE
   assert property (@(posedge clk) disable iff (rst)
@@ -36,6 +52,29 @@ module tmb_scan_node_checker
   assert property (@(posedge clk) disable iff (rst)
       scan_idle |-> slot_state_0 != SHIFTING && slot_state_1 != SHIFTING)
   else $error("idle reported while a slot shifts");
+
+  // A head with both halves taken waits on the ring
+  assert property (@(posedge clk) disable iff (rst)
+      flit_valid && flit_ready && flit.first |-> fill_state != READY && fill_state != SHIFTING)
+  else $error("scan head written over a half that has not shifted out");
+
+  // CAPTURE EPOCHS
+  assert property (@(posedge clk) disable iff (rst)
+      start_shift |-> shift_state == READY && shift_epoch == strobe_epoch)
+  else $error("a packet of the next pattern shifted before its strobe");
+
+  assert property (@(posedge clk) disable iff (rst)
+      (slot_state_0 == EMPTY || 2'(slot_epoch_0 - strobe_epoch) <= 2'd1) &&
+      (slot_state_1 == EMPTY || 2'(slot_epoch_1 - strobe_epoch) <= 2'd1))
+  else $error("staged packet more than one capture ahead");
+
+  assert property (@(posedge clk) disable iff (rst)
+      flit_valid |-> 2'(flit.epoch - strobe_epoch) <= 2'd1)
+  else $error("scan flit more than one capture ahead");
+
+  // Root protocol: a strobe comes only to a node with nothing of the current pattern left
+  assert property (@(posedge clk) disable iff (rst) capture_strobe |-> slot_busy == '0)
+  else $error("capture strobe while a packet of the current pattern is staged");
 
   // CHAIN TIMING
   // One scan clock pulse in four core clocks, with data and enable set up a clock before it
@@ -77,5 +116,12 @@ bind tmb_scan_node tmb_scan_node_checker scan_node_checker (
     .scan_enable   (scan_enable),
     .scan_in       (scan_in),
     .capture_strobe(capture_strobe),
-    .scan_idle     (scan_idle)
+    .scan_idle     (scan_idle),
+    .fill_slot     (fill_slot),
+    .shift_slot    (shift_slot),
+    .start_shift   (start_shift),
+    .slot_epoch_0  (slot_epoch[0]),
+    .slot_epoch_1  (slot_epoch[1]),
+    .strobe_epoch  (strobe_epoch),
+    .slot_busy     (slot_busy)
 );

@@ -64,6 +64,8 @@ module tb_root;
   end
 
   logic capture_strobe;
+  logic scan_quiet = 1'b1;
+  logic [NODES-1:0] scan_idle = '1;
 
   tmb_root_ctrl u (
       .clk,
@@ -81,8 +83,8 @@ module tb_root;
       .repair_response,
       .repair_status,
       .repair_data,
-      .scan_quiet     (1'b1),
-      .scan_idle      ({NODES{1'b1}}),
+      .scan_quiet     (scan_quiet),
+      .scan_idle      (scan_idle),
       .capture_strobe (capture_strobe),
       .port_counters,
       .stale_drops,
@@ -328,6 +330,55 @@ module tb_root;
       send(OP_SCAN_CAPTURE, none, -1, PORT_TAP, 2'd3);
     join
     check(status_of() == ST_OK && rsp.size() == 2, "scan capture answered");
+
+    // Capture waits for the scan packets ahead of it, then for every idle flag to hold through
+    // the settling time, and answers only after its strobe. A one-clock drop restarts the settling.
+    begin
+      int node;
+      int clock;
+      int strobes;
+      int strobe_at;
+      int ready_at;
+      int response_at;
+      clock = 0;
+      strobes = 0;
+      strobe_at = -1;
+      ready_at = -1;
+      response_at = -1;
+      node = $urandom_range(NODES - 1);
+      scan_quiet = 1'b0;
+      fork
+        send(OP_SCAN_CAPTURE, none);
+        repeat (300) begin
+          @(posedge clk);
+          clock++;
+          if (capture_strobe) begin
+            strobes++;
+            strobe_at = clock;
+          end
+          if (response_at < 0 && r.valid && r.ready) response_at = clock;
+          case (clock)
+            40: begin
+              scan_quiet <= 1'b1;
+              scan_idle[node] <= 1'b0;
+            end
+            80: scan_idle[node] <= 1'b1;
+            83: scan_idle[node] <= 1'b0;
+            84: begin
+              scan_idle[node] <= 1'b1;
+              ready_at = clock;
+            end
+            default: ;
+          endcase
+        end
+      join
+      check(strobes == 1 && strobe_at > ready_at + 4 && strobe_at < ready_at + 12, $sformatf(
+            "capture strobes %0d, at clock %0d, flags settled from clock %0d", strobes, strobe_at,
+            ready_at));
+      check(response_at > strobe_at, $sformatf(
+            "capture answered at clock %0d, strobe at %0d", response_at, strobe_at));
+      check(status_of() == ST_OK && rsp.size() == 2, "waiting scan capture answered");
+    end
 
     // Repair and fuse commands go to the repair controller, and reloads wait for idle arrays
     for (int i = 0; i < 5; i++) begin

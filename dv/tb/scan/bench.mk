@@ -7,9 +7,9 @@ SCAN_FILES = -f rtl/pkg_$(1).f -f rtl/if/if.f -f rtl/common/common.f -f rtl/scan
 SCAN_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.sv rtl/scan/*.sv \
 	rtl/sva/tmb_scan_*.sv rtl/*.f rtl/*/*.f dv/tb/scan/*)
 SCAN_TESTS := small:verdicts:1 small:verdicts:2 small:verdicts:3 small:back_to_back:1 \
-	small:back_to_back:2 small:capture_hold:1 small:capture_hold:2 small:compare:1 \
+	small:back_to_back:2 small:staging:1 small:staging:2 small:compare:1 \
 	small:compare:2 small:efficiency:1 large:verdicts:11 large:verdicts:12 large:verdicts:13 \
-	large:back_to_back:11 large:back_to_back:12 large:capture_hold:11 large:capture_hold:12 \
+	large:back_to_back:11 large:back_to_back:12 large:staging:11 large:staging:12 \
 	large:compare:11 large:compare:12 large:efficiency:11
 
 # Runs every test with the binaries under $(1), passing $(2) as extra arguments.

@@ -35,7 +35,6 @@ module tb_scan;
   logic config_compare;
   logic [7:0] config_compare_mask;
   logic capture_strobe;
-  logic capture_hold;
   logic scan_idle;
   word_t [3:0] report;
   logic scan_clk;
@@ -55,7 +54,6 @@ module tb_scan;
       .config_compare      (config_compare),
       .config_compare_mask (config_compare_mask),
       .capture_strobe      (capture_strobe),
-      .capture_hold        (capture_hold),
       .scan_idle           (scan_idle),
       .report              (report),
       .scan_clk            (scan_clk),
@@ -197,6 +195,10 @@ module tb_scan;
     end
   end
 
+  // Capture epoch that the injection tags the next packets with
+  epoch_t packet_epoch;
+  int captures_given;
+
   function automatic void queue_flit(logic first, logic last, verdict_e verdict, word_t data,
                                      int gap);
     queued_flit_t entry;
@@ -204,7 +206,7 @@ module tb_scan;
         first: first,
         last: last,
         port: PORT_PARALLEL,
-        epoch: '0,
+        epoch: packet_epoch,
         verdict: verdict,
         data: data
     };
@@ -305,9 +307,12 @@ module tb_scan;
     end
   endtask
 
+  // Packets queued from here on were injected after this capture, as far as the node can tell
   task automatic capture();
     ref_pulses_left = ref_capture_count;
     expect_capture();
+    captures_given++;
+    packet_epoch = epoch_t'(captures_given);
     @(posedge clk);
     capture_strobe <= 1'b1;
     @(posedge clk);
@@ -339,7 +344,8 @@ module tb_scan;
     config_compare <= 1'b0;
     config_compare_mask <= '0;
     capture_strobe <= 1'b0;
-    capture_hold <= 1'b0;
+    packet_epoch = '0;
+    captures_given = 0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
@@ -401,41 +407,79 @@ module tb_scan;
     check_report("back_to_back");
   endtask
 
-  // A packet started under the capture hold waits for the strobe
-  task automatic test_capture_hold();
-    word_t first[$];
-    word_t second[$];
+  // Packets of the next pattern, tagged one capture ahead, arrive before the strobe. They are
+  // staged but never shifted before it, leave the idle flag set, and a head that finds both halves
+  // taken is held. Six rounds take the epoch tag round its wrap.
+  task automatic test_staging();
+    word_t current[$];
+    word_t next[4][$];
     int shifts_before;
+    int head_stalls;
+    int rounds;
+    rounds = 6;
     stall_percent = 10;
     configure(CELLS, 3, 1'b0, 8'hFF);
-    void'(random_words(8, first));
-    void'(random_words(6, second));
-    expect_packet(first);
-    fork
-      send_packet(first, VERDICT_PASS, 0);
-      begin
-        // Hold rises while the first packet streams in
-        repeat (4) @(posedge clk);
-        while (!(scan_flits.valid && scan_flits.flit.last)) @(posedge clk);
-        @(posedge clk);
-        capture_hold <= 1'b1;
+    void'(random_words(6, current));
+    expect_packet(current);
+    queue_packet(current, VERDICT_PASS, 0, 0);
+
+    for (int round = 0; round < rounds; round++) begin
+      // Four packets of the next pattern, the third aborted on odd rounds
+      packet_epoch = packet_epoch + 1'b1;
+      for (int p = 0; p < 4; p++) begin
+        void'(random_words(2 + $urandom_range(6), next[p]));
+        if (p == 2 && round % 2 == 1) begin
+          queue_packet(next[p], VERDICT_ABORTED, next[p].size() / 2, 0);
+        end else begin
+          queue_packet(next[p], VERDICT_PASS, 0, 0);
+        end
       end
-    join
-    @(posedge clk);
-    @(posedge clk);
-    send_packet(second, VERDICT_PASS, 0);
-    wait_idle(20000);
-    shifts_before = shifts_seen;
-    repeat (200) @(posedge clk);
-    if (shifts_seen != shifts_before || !scan_idle) begin
-      errors++;
-      $display("ERROR: a packet staged under the hold shifted before the strobe");
+
+      // The current pattern shifts whole, then the node must report idle with the next one staged
+      head_stalls = 0;
+      for (int waited = 0; !(scan_idle && expected_events.size() == 0); waited++) begin
+        @(posedge clk);
+        if (scan_idle && expected_events.size() != 0) begin
+          errors++;
+          $display("ERROR cycle %0d: idle with %0d shifts of the current pattern left", cycle,
+                   expected_events.size());
+        end
+        if (waited > 20000) begin
+          errors++;
+          $display("ERROR cycle %0d: no idle with the next pattern staged", cycle);
+          break;
+        end
+      end
+
+      // Nothing shifts before the strobe, and the head of a packet with both halves taken waits
+      shifts_before = shifts_seen;
+      repeat (300) begin
+        @(posedge clk);
+        if (scan_flits.valid && scan_flits.flit.first && !scan_flits.ready) head_stalls++;
+        if (!scan_idle) begin
+          errors++;
+          $display("ERROR cycle %0d: idle dropped by a packet of the next pattern", cycle);
+        end
+      end
+      if (shifts_seen != shifts_before) begin
+        errors++;
+        $display("ERROR round %0d: %0d shifts of the next pattern before its strobe", round,
+                 shifts_seen - shifts_before);
+      end
+      if (head_stalls == 0 || dut.slot_state[0] != 2'd2 || dut.slot_state[1] != 2'd2) begin
+        errors++;
+        $display("ERROR round %0d: both halves not staged with a head held (%0d stalled clocks)",
+                 round, head_stalls);
+      end
+
+      capture();
+      for (int p = 0; p < 4; p++) begin
+        if (!(p == 2 && round % 2 == 1)) expect_packet(next[p]);
+      end
     end
-    capture();
-    capture_hold <= 1'b0;
-    expect_packet(second);
-    wait_idle(20000);
-    check_report("capture_hold");
+
+    wait_idle(40000);
+    check_report("staging");
   endtask
 
   // Compare mode: expected vectors with planted mismatches and a chain mask
@@ -529,7 +573,7 @@ module tb_scan;
     case (test)
       "verdicts": test_verdicts();
       "back_to_back": test_back_to_back();
-      "capture_hold": test_capture_hold();
+      "staging": test_staging();
       "compare": test_compare();
       "efficiency": test_efficiency();
       default: begin
