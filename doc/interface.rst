@@ -441,9 +441,13 @@ every other packet to the ring.
 A root command is a fence for the whole block. It waits until every ring command already injected from
 either port has been answered, and no ring packet is injected from either port while it waits or runs.
 So a fuse program follows earlier repair-register writes, and a budget change follows earlier starts.
+SCAN_CAPTURE is the one exception. Scan data packets may be injected while the root holds it, and
+ring commands may not (see Scan).
+
 Scan data packets are posted. They travel the whole ring and return to the root, which counts their
 tails. A node takes its slice of a scan data packet when it is the packet's unicast destination or is in
-its broadcast mask.
+its broadcast mask. Scan data packets come only from the parallel port, whose epoch is always zero, and
+have no response on the ring, so their epoch tag carries the capture count described under Scan.
 
 The ring carries each word on a command and a response channel with credit flow control. A response
 crosses a node in two clocks and a command packet leaves a node in the clock after its last word has
@@ -1114,15 +1118,78 @@ verdict is dropped unshifted. The next packet is staged while the previous one s
 SCAN_CONFIG payload word 0 holds the chain length in vectors (bits 15:0), the capture pulse count
 (bits 19:16, 1 to 15) and the unload mode (bit 20: 0 MISR, 1 compare). Word 1 bits 7:0 are the node's
 compare mask, 1 comparing that chain. In compare mode every shift vector is followed by an expected
-vector of the same size. SCAN_READ returns the node's 32-bit MISR, the compare fail count, the index of
-the first failing vector and the sticky per-chain fail bits.
+vector of the same size. SCAN_READ returns the node's unload report, given under Unload.
 
-SCAN_CAPTURE is a root command and so a fence. The root waits until every injected scan packet's tail
-has returned round the ring, then until every node's scan-idle flag says that all packets staged
-before the capture have shifted and the chains are stopped, and sends one strobe on the sideband. Every
-node gives its capture pulses with scan enable low on the same clock. Scan packets that arrive after
-SCAN_CAPTURE was accepted are staged but not shifted until the strobe has been given, so loading the next
-pattern overlaps the wait. The MISR is x^32 + x^22 + x^2 + x + 1 over each chain output bit in turn.
+Capture
+"""""""
+
+SCAN_CAPTURE is a root command. Like every root command it waits at the injection until every ring
+command injected before it has been answered, and no ring command is injected until it has been
+answered. Scan data packets are not held by it. Once the root has taken the capture, it waits until the
+tail of every scan packet injected before the capture has returned round the ring, then until every
+node's scan-idle flag has been seen set for 4 consecutive clocks after its two-register sideband delay,
+and then sends one strobe. Every node gives its capture pulses with scan enable low on the same clock,
+and the capture's response follows the strobe.
+
+A scan packet injected after the root took SCAN_CAPTURE belongs to the next pattern. It travels the ring
+as usual, and each node stages its slice in a free half of its double buffer but shifts it only after
+the strobe, and after the capture pulses. Such a packet never clears a node's scan-idle flag, so the
+capture does not wait for it, and loading the next pattern overlaps the capture's wait. The injection
+tags every scan packet with the number of SCAN_CAPTURE commands taken by the root before it, modulo 4,
+and each node counts the strobes it has seen. A packet whose count is ahead of the node's waits for the
+next strobe. The count is never more than one ahead, because the root takes one root command at a
+time and its strobe reaches every node before the root can take another command.
+
+A node with both halves taken stalls the next head on the ring's credits. Nothing staged is ever
+overwritten or dropped. When the next pattern's load arrives before the capture's strobe:
+
+- its first packet at a node is staged in the half that the current pattern's last packet does not
+  use, and waits for the strobe,
+- its second packet finds both halves taken. Its head waits in the node's router until the current
+  pattern's last packet has shifted out, which the capture needs anyway, and the ring, the injection
+  and the parallel port's input stall behind it meanwhile,
+- ring commands from either port wait at the injection until the capture has been answered.
+
+A third pattern's load cannot reach the nodes before the first strobe when the captures are sent on the
+parallel port with the loads. The second SCAN_CAPTURE waits at the injection until the first has been
+answered, and the third pattern's packets follow it in that port's order. A SCAN_CAPTURE sent on the TAP
+port is not ordered against the parallel port's loads, so the pattern that such a load joins depends on
+the order in which the injection takes the two packets.
+
+Unload
+""""""
+
+The capture pulses leave an unload window of ``chain length`` shifts. Only shifts in the window feed the
+MISR or the compare, so shifts before the first capture after SCAN_CONFIG unload nothing. In MISR mode
+every unload shift feeds the outputs of chains 0 to 7 into the MISR in turn, whatever the compare mask.
+The MISR is x^32 + x^22 + x^2 + x + 1. Per bit it shifts left by one and, when bit 31 XOR the chain
+output is 1, XORs in ``0x0040_0007``. In compare mode the vectors of one packet alternate stimulus and
+expected, and a packet with an odd number of vectors shifts its last stimulus without a compare. An
+expected vector is compared with the chain outputs of its stimulus's shift under the compare mask, and
+ignored outside the window. SCAN_CONFIG clears the MISR, the fail count, the first failing index and the
+sticky fail bits, and ends any unload window. After reset a node gives one capture pulse per strobe and
+has a chain length of 0 until its first SCAN_CONFIG.
+
+.. list-table:: SCAN_READ response payload
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - MISR
+   * - 1
+     - bits 15:0 compare fail count, the number of unload shifts with a masked difference, saturating
+       at 65,535
+   * - 2
+     - bit 31 a compare failed, bits 15:0 the index of the first failing unload shift, counted from 0
+       at SCAN_CONFIG across every capture, saturating at 65,535
+   * - 3
+     - bits 7:0 sticky per-chain fail bits
+
+SCAN_READ returns the report as it stands when the node executes it. Scan data behind it on the ring
+is not delivered to the scan unit until it has been answered, but scan data injected before it may still
+be staged or shifting. A SCAN_READ sent after a SCAN_CAPTURE has been answered, with no scan data
+injected between them, sees every shift of the packets injected before that capture.
 
 Root commands
 ~~~~~~~~~~~~~

@@ -24,11 +24,12 @@ generated C, the verifiers and their logs. A run passes only when the verifier
 exits with 0 and prints ``No error found``. Every cover point in a model must
 be reached, because Rumur reports a cover point that is never hit as an error.
 
-Each model also has one constant that selects a rejected rule
-(``SCAN_TAIL_RETURN`` and ``RETRY_KEEPS_ACK``). The shipped value is the
-adopted rule. The same make run builds a copy of each model with the constant
-flipped and passes only if that copy reports its counterexample, so the check
-that catches the rejected rule is shown to work on every run.
+Constants select the rejected rules (``SCAN_TAIL_RETURN`` and
+``CAPTURE_TAG`` in the ring model, ``RETRY_KEEPS_ACK`` in the pipeline model).
+The shipped value is the adopted rule. The same make run builds a copy of the
+model with each constant flipped and passes only if that copy reports its
+counterexample, so the check that catches the rejected rule is shown to work
+on every run.
 
 Results of ``make -C model`` on one core (the verifiers run single-threaded):
 
@@ -41,29 +42,36 @@ Results of ``make -C model`` on one core (the verifiers run single-threaded):
      - time
      - result
    * - ring
-     - 2,727,994
-     - 15,847,314
-     - 76 s
-     - no error, all 9 cover points hit
+     - 4,179,591
+     - 23,246,452
+     - 279 s
+     - no error, all 12 cover points hit
    * - pipeline
      - 902,427
      - 4,285,015
-     - 67 s
+     - 116 s
      - no error, all 8 cover points hit
    * - ring, ``SCAN_TAIL_RETURN`` false
-     - 51,130
-     - 213,458
+     - 10,199
+     - 38,446
      - 1 s
+     - capture strobe precedes a scan load (expected)
+   * - ring, ``CAPTURE_TAG`` false
+     - 67,322
+     - 258,288
+     - 3 s
      - capture strobe precedes a scan load (expected)
    * - pipeline, ``RETRY_KEEPS_ACK`` false
      - 14,223
      - 62,069
-     - 1 s
+     - 2 s
      - fail record lost, duplicated or out of order (expected)
 
-The whole make run took 2 min 51 s from a clean build folder, compiles
-included. A repeat run gave 84 s and 62 s for the two checks, so times vary
-by about 10 % between runs.
+The whole make run took 7 min 40 s from a clean build folder, compiles
+included, with two Verilator builds running beside it. The ring check alone
+took 175 s on a quieter machine, so its time varies by more than half with the
+load and stays within the 300 s limit only with about 20 s to spare on a busy
+machine. The pipeline check took 67 s in an earlier run.
 
 Ring model
 ----------
@@ -96,11 +104,17 @@ Each port runs a fixed script, and the interleavings do the rest:
      - 0
      - scan setup, multicast to nodes 0 and 1 (a scan-class node command)
    * - parallel
-     - 1, 2
-     - scan data packets, each ending in pass or aborted (free choice)
+     - 1
+     - scan data packet, ending in pass or aborted (free choice)
    * - parallel
-     - 3
+     - 2
      - SCAN_CAPTURE (root command)
+   * - parallel
+     - 3, 4
+     - scan data packets of the next pattern, each ending in pass or aborted
+   * - parallel
+     - 5
+     - SCAN_CAPTURE
 
 The model contains:
 
@@ -111,7 +125,8 @@ The model contains:
   which covers every round-robin order. A multicast waits while the merge
   table is full, its merge entry is written before the flit leaves, root
   commands go to the root controller, and a scan packet holds the arbiter
-  from its head to its tail.
+  from its head to its tail. A scan head may be injected while the root holds
+  SCAN_CAPTURE, and carries the number of captures the root has taken.
 - Routers. The local copy and the forwarded copy of a flit proceed
   independently, and the flit leaves the buffer when both are done. Local
   delivery of a scan head waits while the node controller holds a scan-class
@@ -119,9 +134,10 @@ The model contains:
   to the root.
 - Node controllers with a one-command queue, executed in order. A response
   goes onto the response channel when the controller holds a credit.
-- Scan units with two staging slots. A slice shifts only after its tail says
-  pass, and an aborted tail drops it. The scan-idle flag is set when both
-  slots are empty.
+- Scan units with two staging slots. A head that finds both slots taken waits
+  in the router. A slice shifts only after its tail says pass and its node has
+  seen as many strobes as the head's capture count, and an aborted tail drops
+  it. The scan-idle flag is set when no slot holds a slice that is due.
 - The merge unit, with a one-entry table keyed by port and sequence number.
   It sends one response with the responder bitmap, the error bitmap and the
   sum of the parts' counts. Node 1 answers with its error bit set, and node n
@@ -131,9 +147,10 @@ The model contains:
   at the start to be either free or stalled until the parallel port has
   finished all of its work.
 - The root controller. A root command waits until every injected ring
-  command has been answered, with ring injection blocked. SCAN_CAPTURE then
-  waits for every injected scan tail to come back (with the rule), then for
-  every scan-idle flag, and strobes.
+  command has been answered, with ring injection blocked except for scan data
+  behind SCAN_CAPTURE. SCAN_CAPTURE notes how many scan packets were injected
+  before it, waits for that many tails to come back (with the rule), then for
+  every scan-idle flag, and strobes every node at once.
 
 .. list-table:: Ring model sizes
    :header-rows: 1
@@ -174,15 +191,22 @@ The model checks the following:
 - A slice of a failed scan packet never shifts, a slice shifts once and in
   order, a tail always finds its own slice staging, and scan data is staged
   only after the scan setup sent ahead of it has run.
-- At the capture strobe, every passing scan packet injected before it has
-  shifted at every node.
-- Credits and egress slots are conserved, and no packet is injected while a
-  root command runs.
+- At the capture strobe, every passing scan packet injected before the
+  capture has shifted at every node.
+- No slice of a scan packet injected after a capture shifts at a node before
+  that node has seen the capture's strobe, and a staged slice never waits for
+  more than the next strobe, so a count modulo 4 in the hardware tells the
+  patterns apart.
+- Credits and egress slots are conserved. No ring command is injected while a
+  root command runs, and no scan data while a root command other than
+  SCAN_CAPTURE runs.
 
 Cover points: a multicast held while the merge table is full, a framer
 waiting for egress room, the parallel port finishing while the TAP reader is
 stalled, a root command waiting on its fence, capture waiting for a scan tail,
-a scan head held behind a scan command, a forwarded copy leaving before the
+a scan packet injected while the capture waits for a tail, a slice of the
+next pattern staged behind a slice that waits to shift, a scan head held with
+both slots taken while a capture waits, a scan head held behind a scan command, a forwarded copy leaving before the
 local one, an aborted slice dropped while the slice ahead of it waits to
 shift, and another response reaching the merge unit between the parts of a
 multicast.
@@ -194,8 +218,14 @@ The ring model leaves out the following:
 - Multi-flit commands and responses. The buffer size rule (one longest
   command plus the credit loop) is not checked, and neither is a cut-through
   response passing a node that injects its own.
-- All latencies. Credits return at once, hops take no time, and the root
-  sees the scan-idle flags at once.
+- All latencies. Credits return at once, hops take no time, the root sees the
+  scan-idle flags at once, and the strobe reaches every node at once. The
+  margin that keeps a capture count at most one ahead of a node's, from the
+  strobe's arrival to the next capture's first packet, is therefore not
+  checked, and the capture count is exact rather than modulo 4.
+- A third pattern. With two captures, a load can be at most one pattern
+  ahead, and a head held with both slots taken by the next pattern's slices
+  is not reached.
 - The framer's CRC, length and sequence checks and their error responses,
   except the response to an aborted scan packet.
 - Read-type commands, scan unload and the power sideband.
@@ -365,16 +395,27 @@ Findings
 Capture after posted scan data
   With ``SCAN_TAIL_RETURN`` false, the capture fence only waits for
   commands that have responses, and scan data is posted. The model finds a
-  capture strobe in 26 steps while a passing scan packet is still in node 0's
-  input buffer. The parallel port sends the scan setup to nodes 0 and 1,
-  then scan packet 1, whose head is held at node 1 behind the setup command
-  and whose tail is aborted, then scan packet 2 with a pass tail, then
-  SCAN_CAPTURE. Node 0 drops its slice of packet 1, so every scan-idle flag is
-  set while packet 2 has not reached any scan unit. The fence clears as soon
-  as the setup's merged response is queued, and the strobe fires. In the
-  hardware the same race shows first at the far node, because the capture
-  packet reaches the root in a few clocks while scan data needs two clocks a
-  hop. With the tail return rule the model finds no error.
+  capture strobe in 19 steps while a passing scan packet is still in node 0's
+  input buffer. The parallel port sends the scan setup to nodes 0 and 1, then
+  scan packet 1 with a pass tail, then SCAN_CAPTURE. No scan unit has seen
+  packet 1, so every scan-idle flag is set, the fence clears as soon as the
+  setup's merged response is queued, and the strobe fires. An earlier version
+  of the model found the same race in 26 steps with an aborted packet ahead of
+  the passing one. In the hardware the race shows first at the far node,
+  because the capture packet reaches the root in a few clocks while scan data
+  needs two clocks a hop. With the tail return rule the model finds no error.
+
+Staging by a level from the root
+  A node cannot tell from its own view when a packet was injected. With
+  ``CAPTURE_TAG`` false, a node stages every scan head that reaches it while
+  the root holds SCAN_CAPTURE for the next pattern, as a hold level on the
+  sideband would. The model finds a 28-step trace. Scan packet 1 passes node 0
+  and is staged there before the capture, the root takes SCAN_CAPTURE, and
+  packet 1 then reaches nodes 1 and 2, which stage it as the next pattern's
+  and keep their idle flags set. Its tail comes back, the fence clears, and
+  the strobe fires before nodes 1 and 2 have shifted packet 1. The adopted
+  rule has the injection tag each scan packet with the number of captures
+  taken before it, so the boundary travels with the data.
 
 READ_FAIL after a lost command
   "A host that lost a response reads again with zero" is safe only when the
@@ -429,7 +470,8 @@ Ring, ingress and egress:
    from a node outside the expected mask, a second part from one node and a
    part without an entry cannot occur and are checked by assertions.
 #. From the clock the root controller takes a root command until its
-   response is queued, no ring packet is injected. The command runs once
+   response is queued, no ring command is injected, and no scan data packet
+   either unless the root command is SCAN_CAPTURE. The command runs once
    every ring command injected before it has its response (the merged
    response for a multicast) queued in the egress. The count of outstanding
    ring commands rises at injection, once per multicast, and falls when that
@@ -446,13 +488,23 @@ Ring, ingress and egress:
    its verdict, back to the root on the command channel without the payload.
    The root accepts a returned tail on every clock, without credits, and
    counts it.
-#. SCAN_CAPTURE, after its fence, waits until the number of returned scan
-   tails equals the number of scan data packets injected, then until every
-   node's scan-idle flag is set, and only then sends the strobe.
-#. A node clears its scan-idle flag on the clock its slice of a scan head
-   enters staging, and sets it only when no slice is staged or shifting. The
-   sideband delay from a node to the root must be shorter than a tail's trip
-   from that node back to the root.
+#. SCAN_CAPTURE, after its fence, notes the number of scan data packets
+   injected before it, waits until that many scan tails have returned, then
+   until every node's scan-idle flag is set, and only then sends the strobe.
+   Tails return in injection order, so the first ones to return are those of
+   the packets ahead of it.
+#. Every scan data packet carries the number of SCAN_CAPTURE commands the
+   root has taken before its injection. A node stages the slice of a packet
+   whose count is ahead of the strobes it has seen, and shifts it only after
+   the next strobe and its capture pulses. The count is never more than one
+   ahead of any node's, so it can be kept modulo 4.
+#. A node clears its scan-idle flag on the clock its slice of a due scan
+   head enters staging, and sets it only when no due slice is staged or
+   shifting. Slices of the next pattern never clear it. The sideband delay
+   from a node to the root must be shorter than a tail's trip from that node
+   back to the root.
+#. A scan head that finds both staging slots taken waits in the router, and
+   the ring stalls behind it on credits. No staged slice is overwritten.
 #. Every packet, root commands and posted scan data included, reserves egress
    room for its largest response before its header is accepted. A framer
    without room stalls only its own port.
@@ -528,6 +580,9 @@ Each counterexample found while writing and checking the models is a
 top-level test. The first two come from the rejected rules, the third from a
 first version of the ring model whose check was wrong but whose case is real,
 and the others from the altered copies listed under `Checks shown to fail`_.
+The two rows on loads around a capture come from the staging rule, one from
+the ``CAPTURE_TAG`` counterexample and one from the cover point of a head held
+with both slots taken while a capture waits.
 
 .. list-table::
    :header-rows: 1
@@ -549,6 +604,20 @@ and the others from the altered copies listed under `Checks shown to fail`_.
      - A single complete scan data packet followed at once by SCAN_CAPTURE,
        in the large build.
      - Node 15 shifts the whole packet before its capture pulse.
+   * - loads on both sides of a capture
+     - In the large build, back to back on the parallel port: a complete scan
+       data packet for every node, SCAN_CAPTURE, and a second complete packet
+       for every node.
+     - Every node, node 15 included, shifts the whole first packet before its
+       capture pulses and the whole second packet after them.
+   * - next pattern behind a waiting capture
+     - A load of several full-length packets, SCAN_CAPTURE, and at once three
+       packets of the next pattern, with no gaps on the parallel port.
+     - The parallel port keeps taking the next pattern's words until both
+       halves of a node are taken, then stalls until the current pattern's
+       last packet has shifted out. Every vector of the next pattern shifts
+       after the capture pulses, in order, none lost or repeated, and the
+       following unload matches the reference model.
    * - READ_FAIL command lost
      - Array 0 with two records in its FIFO. READ_FAIL (acknowledge 0), then
        READ_FAIL (acknowledge 2) with its sync word corrupted by the harness,
@@ -642,3 +711,5 @@ line gives the change and the first error the checker reported.
      - fail record lost, duplicated or out of order
    * - a stop inside a pause takes effect at once
      - invariant "no stop point inside a pause"
+   * - a slice shifts without waiting for its capture count
+     - scan load shifted before the capture ahead of it
