@@ -1148,7 +1148,10 @@ overwritten or dropped. When the next pattern's load arrives before the capture'
 - its second packet finds both halves taken. Its head waits in the node's router until the current
   pattern's last packet has shifted out, which the capture needs anyway, and the ring, the injection
   and the parallel port's input stall behind it meanwhile,
-- ring commands from either port wait at the injection until the capture has been answered.
+- ring commands from either port wait at the injection until the capture has been answered. The
+  injection takes packets one at a time in its arbitration order, so a ring command taken while the
+  capture waits also holds every packet after it, scan data included. Loads overlap the wait only while
+  neither port sends a ring command.
 
 A third pattern's load cannot reach the nodes before the first strobe when the captures are sent on the
 parallel port with the loads. The second SCAN_CAPTURE waits at the injection until the first has been

@@ -10,6 +10,14 @@ ROOT_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/root/tmb_pow
 	rtl/*.f dv/tb/root/*)
 ROOT_TESTS := small:1 small:2 small:3 large:1 large:2 large:3
 
+# The injection arbiter between framer, root and ring models, on the small build only, because
+# nothing in it depends on the build but the node count.
+INJECT_FILES := -f rtl/pkg_small.f -f rtl/if/if.f rtl/root/tmb_inject.sv \
+	rtl/sva/tmb_inject_checker.sv dv/tb/root/tb_inject.sv
+INJECT_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/small/*.sv rtl/if/*.sv rtl/root/tmb_inject.sv \
+	rtl/sva/tmb_inject_checker.sv rtl/*.f dv/tb/root/tb_inject.sv)
+INJECT_SEEDS := 1 2 3 4
+
 # Runs every test with the binaries under $(1), passing $(2) as extra arguments.
 define root_run
 	@pass=0; fail=0; \
@@ -22,6 +30,16 @@ define root_run
 	    fail=$$((fail + 1)); echo "root $$build seed $$seed: FAIL (see $$log)"; \
 	  fi; \
 	done; \
+	for seed in $(INJECT_SEEDS); do \
+	  log=$(1)/small/inject-$$seed.log; \
+	  if $(1)/inject/Vtb_inject +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(2) \
+	      > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    pass=$$((pass + 1)); echo "inject seed $$seed: pass"; \
+	  else \
+	    fail=$$((fail + 1)); echo "inject seed $$seed: FAIL (see $$log)"; \
+	  fi; \
+	  grep -h '^inject seed' $$log || true; \
+	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 endef
 
@@ -30,6 +48,15 @@ $(ROOT_OUT)/sim/%/Vtb_root: $(ROOT_DEPS)
 	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(call ROOT_FILES,$*) \
 	  --top-module tb_root -Mdir $(@D)
 
+$(ROOT_OUT)/sim/inject/Vtb_inject: $(INJECT_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(INJECT_FILES) --top-module tb_inject -Mdir $(@D)
+
+$(ROOT_OUT)/cov/inject/Vtb_inject: $(INJECT_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
+	  $(INJECT_FILES) --top-module tb_inject -Mdir $(@D)
+
 $(ROOT_OUT)/cov/%/Vtb_root: $(ROOT_DEPS)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
@@ -37,12 +64,15 @@ $(ROOT_OUT)/cov/%/Vtb_root: $(ROOT_DEPS)
 
 .PHONY: test-root cov-root
 
-build-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root
+build-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root \
+	$(ROOT_OUT)/sim/inject/Vtb_inject
 
-test-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root
+test-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root \
+	$(ROOT_OUT)/sim/inject/Vtb_inject
 	$(call root_run,$(ROOT_OUT)/sim,)
 
-cov-root: $(ROOT_OUT)/cov/small/Vtb_root $(ROOT_OUT)/cov/large/Vtb_root
+cov-root: $(ROOT_OUT)/cov/small/Vtb_root $(ROOT_OUT)/cov/large/Vtb_root \
+	$(ROOT_OUT)/cov/inject/Vtb_inject
 	rm -f $(ROOT_OUT)/cov/*/*.dat
 	$(call root_run,$(ROOT_OUT)/cov,+verilator+coverage+file+$$log.dat)
 	verilator_coverage --write $(ROOT_OUT)/cov/root.dat $(ROOT_OUT)/cov/*/*.dat
