@@ -91,7 +91,7 @@ module tb_inject;
     route_t route;
     command_t command;
     int payload;
-    route = '0;
+    route   = '0;
     command = '0;
     payload = 0;
     unique case (kind)
@@ -117,13 +117,14 @@ module tb_inject;
     command.length = len_t'(payload);
     packet.kind = kind;
     packet.words.push_back('{first: 1'b1, last: 1'b0, port: port, epoch: '0,
-                             verdict: VERDICT_NONE, data: route});
+                           verdict: VERDICT_NONE, data: route});
     packet.words.push_back('{first: 1'b0, last: payload == 0, port: port, epoch: '0,
-                             verdict: VERDICT_NONE, data: command});
+                           verdict: VERDICT_NONE, data: command});
     for (int i = 0; i < payload; i++) begin
-      packet.words.push_back('{first: 1'b0, last: i == payload - 1, port: port, epoch: '0,
-                               verdict: (kind == KIND_SCAN && i == payload - 1) ? VERDICT_PASS
-                               : VERDICT_NONE, data: $urandom()});
+      packet.words.push_back(
+          '{first: 1'b0, last: i == payload - 1, port: port, epoch: '0,
+          verdict: (kind == KIND_SCAN && i == payload - 1) ? VERDICT_PASS : VERDICT_NONE,
+          data: $urandom()});
     end
     return packet;
   endfunction
@@ -164,14 +165,14 @@ module tb_inject;
   // ROOT MODEL
   // Takes a root command whole, raises busy, and for SCAN_CAPTURE waits for scan_quiet, then
   // strobes. A strobe lets the ring model release the scan packets of the next pattern.
-  int captures_taken;  // captures whose command word the root has taken
-  int strobes;
-  int root_words;
-  int scan_injected;  // scan heads that entered the ring
-  int scan_returned;
-  int ahead;  // scan heads injected before the capture in progress
-  int overlapped;  // scan heads injected while a capture was held
-  int quiet_late;
+  int   captures_taken;  // captures whose command word the root has taken
+  int   strobes;
+  int   root_words;
+  int   scan_injected;  // scan heads that entered the ring
+  int   scan_returned;
+  int   ahead;  // scan heads injected before the capture in progress
+  int   overlapped;  // scan heads injected while a capture was held
+  int   quiet_late;
   logic root_open;
   logic root_hold;
   logic root_capture;  // the latest root command was a capture, kept until the next one
@@ -277,7 +278,7 @@ module tb_inject;
         ring.push_back('{flit: ring_command.flit, arrival: cycle});
         if (ring_command.flit.first) begin
           ring_index = 0;
-          ring_open = 1'b1;
+          ring_open  = 1'b1;
         end else if (ring_index == 1) begin
           ring_scan = command.opcode == OP_SCAN_DATA;
           if (ring_scan) begin
@@ -285,8 +286,8 @@ module tb_inject;
             if (root_busy && !root_capture) fail("scan data injected while a root command runs");
             if (root_capture && root_busy) overlapped++;
             if (head_epoch != epoch_t'(captures_taken)) begin
-              fail($sformatf("scan packet tagged %0d after %0d captures", head_epoch,
-                             captures_taken));
+              fail($sformatf("scan packet tagged %0d after %0d captures", head_epoch, captures_taken
+                   ));
             end
           end else begin
             commands_injected++;
@@ -300,7 +301,7 @@ module tb_inject;
       // Ring exit, one word a clock
       if (ring.size() != 0 && cycle - ring[0].arrival >= RING_DELAY) begin
         flit_t word;
-        logic hold;
+        logic  hold;
         word = ring[0].flit;
         hold = 1'b0;
         if (word.first && ring.size() > 1) begin
@@ -316,7 +317,7 @@ module tb_inject;
           ring_command.credit <= 1'b1;
           if (in_scan) begin
             ring_return.valid <= 1'b1;
-            ring_return.flit <= word;
+            ring_return.flit  <= word;
             if (word.last) scan_returned++;
           end else if (word.last) begin
             answers_due.push_back(int'(cycle) + 2 + $urandom_range(20));
@@ -395,8 +396,9 @@ module tb_inject;
     repeat (10) @(posedge clk);
     if (commands_answered != commands_injected) fail("ring commands left unanswered");
     if (overlapped == 0) fail("no scan packet was injected while a capture waited");
-    $display("inject seed %0d: %0d scan packets, %0d of them behind a waiting capture, %0d captures, %0d commands, %0d errors",
-             seed, scan_injected, overlapped, strobes, commands_injected, errors);
+    $display(
+        "inject seed %0d: %0d scan packets, %0d of them behind a waiting capture, %0d captures, %0d commands, %0d errors",
+        seed, scan_injected, overlapped, strobes, commands_injected, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
