@@ -99,9 +99,66 @@ module tmb_ring_router
   logic                        cmd_credit_in_q;
   logic                        cmd_out_valid_q;
   flit_t                       cmd_out_flit_q;
+  logic                        tail_wait;
 
   // A returning credit is spent in the clock after it arrives, which keeps the loop at four words.
-  assign forward_take = forward_valid && ((cmd_credits != '0) || cmd_credit_in_q);
+  assign forward_take = forward_valid && ((cmd_credits != '0) || cmd_credit_in_q) && !tail_wait;
+
+  // SCAN TAIL ORDER
+  // The tail of a scan packet that this node takes leaves only after the local copy has delivered
+  // it. The root reads the idle flags once the tails are back, and the local copy can fall a whole
+  // buffer behind the forward copy while the scan unit has no free half.
+  localparam int TAIL_COUNT_BITS = 6;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  route_t forward_route;
+  command_t forward_command;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] forward_word;  // 0 route, 1 command, 2 payload
+  logic forward_local_q;
+  logic forward_scan_q;
+  logic forward_local;
+  logic forward_scan;
+  logic [TAIL_COUNT_BITS-1:0] local_tails;
+  logic [TAIL_COUNT_BITS-1:0] forward_tails;
+  logic forward_gated;
+  logic local_tail_now;
+
+  assign forward_route = route_t'(forward_flit.data);
+  assign forward_command = command_t'(forward_flit.data);
+  assign forward_local = forward_route.broadcast ? forward_route.node_mask[NODE_ID]
+      : (forward_route.dest == NODE_ID_BITS'(NODE_ID));
+  assign forward_scan = (forward_word == 2'd1) ? (forward_command.opcode == OP_SCAN_DATA)
+      : forward_scan_q;
+  assign forward_gated = forward_valid && forward_flit.last && !forward_flit.first
+      && forward_local_q && forward_scan;
+  assign tail_wait = forward_gated && (local_tails == forward_tails) && !local_tail_now;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      forward_word <= 2'd0;
+      forward_local_q <= 1'b0;
+      forward_scan_q <= 1'b0;
+      forward_tails <= '0;
+    end else begin
+      if (forward_take) begin
+        if (forward_flit.last) begin
+          forward_word <= 2'd0;
+        end else if (forward_word != 2'd2) begin
+          forward_word <= forward_word + 1'b1;
+        end
+        if (forward_flit.first) begin
+          forward_local_q <= forward_local;
+        end
+        if (forward_word == 2'd1) begin
+          forward_scan_q <= forward_scan;
+        end
+        if (forward_gated) begin
+          forward_tails <= forward_tails + 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -171,6 +228,16 @@ module tmb_ring_router
     end
     if (scan_load) begin
       local_scan_flit_q <= local_flit;
+    end
+  end
+
+  assign local_tail_now = scan_load && local_flit.last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      local_tails <= '0;
+    end else if (local_tail_now) begin
+      local_tails <= local_tails + 1'b1;
     end
   end
 
