@@ -446,7 +446,8 @@ ring commands may not (see Scan).
 
 Scan data packets are posted. They travel the whole ring and return to the root, which counts their
 tails. A node takes its slice of a scan data packet when it is the packet's unicast destination or is in
-its broadcast mask. Scan data packets come only from the parallel port, whose epoch is always zero, and
+its broadcast mask. Such a node forwards the packet's tail only after its scan unit has taken it, so a
+tail back at the root means that every node has the packet staged or dropped. Scan data packets come only from the parallel port, whose epoch is always zero, and
 have no response on the ring, so their epoch tag carries the capture count described under Scan.
 
 The ring carries each word on a command and a response channel with credit flow control. A response

@@ -484,6 +484,11 @@ Ring, ingress and egress:
 #. A router holds local delivery of a scan head while its node controller
    holds a scan-class command, queued or executing. A scan tail is never held
    and always finds its own slice staging.
+#. A node that takes a scan data packet forwards its tail flit only after
+   delivering the tail locally. In the model this holds because a flit
+   leaves a router buffer only when both of its copies are done, and in the
+   hardware, whose copies run apart by up to a buffer, the router holds the
+   tail.
 #. The last node forwards the tail flit of every scan data packet, whatever
    its verdict, back to the root on the command channel without the payload.
    The root accepts a returned tail on every clock, without credits, and
