@@ -202,6 +202,8 @@ std::vector<Packet> Model::receive(int port, const std::vector<uint32_t>& words,
         Packet response = execute(event.packet);
         response.port = port;
         responses.push_back(response);
+      } else {
+        scan_data(event.packet);
       }
     }
   }
@@ -215,6 +217,27 @@ std::vector<Packet> Model::idle(int port, uint64_t gap) {
 }
 
 void Model::tap_reset() { framers[1].reset(true); }
+
+void Model::scan_data(const Packet& packet) {
+  const int vectors = static_cast<int>(packet.payload.size()) / build.vector_words;
+  for (auto& node : nodes) {
+    const bool addressed = packet.broadcast() ? ((packet.node_mask() >> node->node) & 1u) != 0
+                                              : packet.dest() == static_cast<uint32_t>(node->node);
+    if (!addressed) continue;
+    const int bit = node->node * build.chains_per_node;
+    auto slice = [&](int vector) {
+      return (packet.payload[vector * build.vector_words + bit / 32] >> (bit % 32)) & 0xFFu;
+    };
+    ScanNodeModel& scan = node->scan;
+    if (!scan.compare) {
+      for (int vector = 0; vector < vectors; vector++) scan.shift(slice(vector), -1);
+    } else {
+      for (int vector = 0; vector < vectors; vector += 2) {
+        scan.shift(slice(vector), vector + 1 < vectors ? static_cast<int>(slice(vector + 1)) : -1);
+      }
+    }
+  }
+}
 
 Packet Model::execute(const Packet& request) {
   if (opcode_info(request.opcode()).root) return root(request);
@@ -335,7 +358,9 @@ Packet Model::root(const Packet& request) {
       return answer(TMB_ST_OK, result);
     }
 
-    case TMB_OP_SCAN_CAPTURE: return answer(TMB_ST_OK, {});
+    case TMB_OP_SCAN_CAPTURE:
+      for (auto& node : nodes) node->scan.capture(node->node, chain_capture);
+      return answer(TMB_ST_OK, {});
 
     case TMB_OP_CHAIN_CAPTURE: {
       if (!payload.empty()) return answer(TMB_ST_PARAM_ERROR, {});

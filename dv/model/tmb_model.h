@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <optional>
 #include <set>
@@ -70,6 +71,38 @@ struct Cursor {
 };
 
 class NodeModel;
+
+// SCAN
+// Capture of one chain, cells indexed from the scan-in end; supplied by whoever models the chains
+using ChainCapture = std::function<void(int node, int chain, std::deque<bool>& cells)>;
+
+constexpr uint32_t kScanMisrPolynomial = 0x00400007u;  // x^32 + x^22 + x^2 + x + 1 without x^32
+constexpr uint32_t kScanCountLimit = 0xFFFFu;
+
+struct ScanNodeModel {
+  int chain_length = 0;  // vectors, the unload window after a capture
+  int capture_count = 0;
+  bool compare = false;
+  uint32_t compare_mask = 0;
+  std::vector<std::deque<bool>> chains;  // front is the scan-in end
+
+  int unload_left = 0;
+  uint32_t unload_index = 0;
+  uint32_t misr = 0;
+  uint32_t fail_count = 0;
+  bool fail_seen = false;
+  uint32_t first_fail = 0;
+  uint32_t fail_chains = 0;
+  uint64_t shifts = 0;
+  uint64_t captures = 0;
+  std::vector<uint64_t> capture_points;  // shifts before each capture pulse
+
+  void configure(uint32_t word0, uint32_t word1);
+  // One shift vector of the node; expected is the compare vector, or negative for none
+  void shift(uint32_t slice, int expected);
+  void capture(int node, const ChainCapture& function);
+  std::vector<uint32_t> report() const;
+};
 
 // ARRAY
 class ArrayModel {
@@ -153,6 +186,7 @@ class NodeModel {
   uint32_t budget_copy;
   Breakpoint breakpoints[2];
   bool scan_configured = false;
+  ScanNodeModel scan;
 
   Packet execute(const Packet& request);
   bool has_rdw() const;
@@ -248,6 +282,9 @@ class Model {
   void tap_reset();
   // Executes a request that passed the ingress
   Packet execute(const Packet& request);
+  // Shifts a scan data packet whose verdict was pass into the chains of its nodes
+  void scan_data(const Packet& packet);
+  ChainCapture chain_capture;
   // Lets every started array run to its end or its next address breakpoint
   void settle();
 

@@ -10,6 +10,71 @@ NodeModel::NodeModel(const BuildConfig& build_config, int node_index, const Memo
   for (int slot = 0; slot < build.slots; slot++) {
     arrays.push_back(std::make_unique<ArrayModel>(build, node, slot, factory));
   }
+  scan.chains.assign(build.chains_per_node, {});
+}
+
+// SCAN
+void ScanNodeModel::configure(uint32_t word0, uint32_t word1) {
+  chain_length = static_cast<int>(word0 & 0xFFFFu);
+  capture_count = static_cast<int>((word0 >> 16) & 15u);
+  compare = (word0 >> 20) & 1u;
+  compare_mask = word1 & 0xFFu;
+  unload_left = 0;
+  unload_index = 0;
+  misr = 0;
+  fail_count = 0;
+  fail_seen = false;
+  first_fail = 0;
+  fail_chains = 0;
+}
+
+void ScanNodeModel::shift(uint32_t slice, int expected) {
+  uint32_t leaving = 0;
+  for (size_t chain = 0; chain < chains.size(); chain++) {
+    if (!chains[chain].empty() && chains[chain].back()) leaving |= 1u << chain;
+  }
+
+  if (unload_left > 0) {
+    unload_left--;
+    if (!compare) {
+      for (size_t chain = 0; chain < chains.size(); chain++) {
+        const bool feedback = ((misr >> 31) ^ (leaving >> chain)) & 1u;
+        misr <<= 1;
+        if (feedback) misr ^= kScanMisrPolynomial;
+      }
+    } else if (expected >= 0) {
+      const uint32_t differ = (leaving ^ static_cast<uint32_t>(expected)) & compare_mask;
+      if (differ) {
+        fail_count = std::min(fail_count + 1, kScanCountLimit);
+        if (!fail_seen) first_fail = unload_index;
+        fail_seen = true;
+        fail_chains |= differ;
+      }
+    }
+    unload_index = std::min(unload_index + 1, kScanCountLimit);
+  }
+
+  for (size_t chain = 0; chain < chains.size(); chain++) {
+    if (chains[chain].empty()) continue;
+    chains[chain].push_front((slice >> chain) & 1u);
+    chains[chain].pop_back();
+  }
+  shifts++;
+}
+
+void ScanNodeModel::capture(int node, const ChainCapture& function) {
+  for (int pulse = 0; pulse < capture_count; pulse++) {
+    for (size_t chain = 0; chain < chains.size(); chain++) {
+      if (function) function(node, static_cast<int>(chain), chains[chain]);
+    }
+    capture_points.push_back(shifts);
+    captures++;
+  }
+  if (capture_count > 0) unload_left = chain_length;
+}
+
+std::vector<uint32_t> ScanNodeModel::report() const {
+  return {misr, fail_count, (fail_seen ? 1u << 31 : 0u) | first_fail, fail_chains};
 }
 
 Packet NodeModel::answer(const Packet& request, uint32_t status, std::vector<uint32_t> payload) const {
@@ -328,11 +393,11 @@ Packet NodeModel::execute(const Packet& request) {
                  (payload[1] >> 8) != 0;
       if (bad) return answer_flags(request, TMB_ST_PARAM_ERROR, 0, 0);
       scan_configured = true;
+      scan.configure(payload[0], payload[1]);
       return answer_flags(request, TMB_ST_OK, 0, 0);
     }
 
-    // The model keeps no chain contents: a read before any capture has unloaded nothing
-    case TMB_OP_SCAN_READ: return answer(request, TMB_ST_OK, {0, 0, 0, 0});
+    case TMB_OP_SCAN_READ: return answer(request, TMB_ST_OK, scan.report());
     default: return answer(request, TMB_ST_NOT_SUPPORTED, {});
   }
 }

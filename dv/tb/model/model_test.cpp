@@ -190,6 +190,49 @@ static void secded_cases() {
   check(secded_encode(0) == 0, "blank fuse word is a valid zero");
 }
 
+// Chains of one cell whose capture inverts, so the unload is worked out by hand
+static void scan_cases() {
+  BuildConfig build = BuildConfig::small();
+  Model model(build);
+  model.chain_capture = [](int, int, std::deque<bool>& cells) {
+    for (size_t cell = 0; cell < cells.size(); cell++) cells[cell] = !cells[cell];
+  };
+  for (auto& node : model.nodes) node->scan.chains.assign(8, std::deque<bool>(1, false));
+  uint8_t seq = 0;
+  auto send = [&](uint32_t route, uint32_t opcode, std::vector<uint32_t> payload) {
+    Packet packet = Packet::request(route, opcode, seq++, std::move(payload));
+    return model.receive_packet(0, packet);
+  };
+
+  std::vector<Packet> responses = send(tmb_route_multicast(15, 0), TMB_OP_SCAN_CONFIG, {1u | (1u << 16), 0xFF});
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_OK, "scan config");
+
+  // Node 0 loads 0x01, captures 0xFE, and unloads it into the MISR with the next load
+  check(send(tmb_route_unicast(0, 0), TMB_OP_SCAN_DATA, {0x01}).empty(), "scan data is posted");
+  send(tmb_route_unicast(TMB_DEST_ROOT, 0), TMB_OP_SCAN_CAPTURE, {});
+  send(tmb_route_unicast(0, 0), TMB_OP_SCAN_DATA, {0x00});
+  responses = send(tmb_route_unicast(0, 0), TMB_OP_SCAN_READ, {});
+  check(responses.size() == 1 && responses[0].payload == std::vector<uint32_t>{0x1FC0017Du, 0, 0, 0},
+        "misr of one unload of 0xfe");
+
+  // Compare mode on node 1 with chains 0 to 3 compared: the captured 0x5A against 0xA5 fails on all four
+  send(tmb_route_unicast(1, 0), TMB_OP_SCAN_CONFIG, {1u | (1u << 16) | (1u << 20), 0x0F});
+  send(tmb_route_unicast(1, 0), TMB_OP_SCAN_DATA, {0xA5u << 8, 0});
+  send(tmb_route_unicast(TMB_DEST_ROOT, 0), TMB_OP_SCAN_CAPTURE, {});
+  send(tmb_route_unicast(1, 0), TMB_OP_SCAN_DATA, {0, 0xA5u << 8});
+  responses = send(tmb_route_unicast(1, 0), TMB_OP_SCAN_READ, {});
+  check(responses.size() == 1 && responses[0].payload == std::vector<uint32_t>{0, 1, 0x80000000u, 0x0F},
+        "compare fail count, first index and chains");
+
+  // A packet with a bad CRC shifts nothing
+  Packet bad = Packet::request(tmb_route_unicast(1, 0), TMB_OP_SCAN_DATA, seq, {0, 0});
+  std::vector<uint32_t> frame = bad.frame();
+  frame.back() ^= 1;
+  responses = model.receive(0, frame);
+  check(responses.size() == 1 && responses[0].status() == TMB_ST_CRC_ERROR && model.nodes[1]->scan.shifts == 2,
+        "scan data with a bad crc is not shifted");
+}
+
 int main() {
   secded_cases();
   repair_cases();
@@ -197,6 +240,7 @@ int main() {
   bound_cases();
   march_cases();
   framer_cases();
+  scan_cases();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
