@@ -1,5 +1,6 @@
 #include "model_bridge.h"
 
+#include "scan_chain_model.h"
 #include "tmb_repair_solver.h"
 
 #include <algorithm>
@@ -128,8 +129,19 @@ void ModelBridge::make_model() {
     return std::unique_ptr<ArrayMemory>(std::move(memory));
   });
   std::copy(std::begin(fuses), std::end(fuses), std::begin(model_->fuse));
+  model_->chain_capture = scan_capture_cells;
+  sync_chains();
   model_->boot();
   watches_.assign(arrays, ArrayWatch{});
+}
+
+// The chains are outside the design and keep their contents through every reset
+void ModelBridge::sync_chains() {
+  for (int node = 0; node < build_.nodes; node++) {
+    for (int chain = 0; chain < build_.chains_per_node; chain++) {
+      model_->nodes[node]->scan.chains[chain] = harness.scan().chain(node, chain);
+    }
+  }
 }
 
 // RESETS
@@ -261,7 +273,11 @@ void ModelBridge::accept_events(int port, std::vector<IngressEvent>& events) {
       item.executed = true;
     } else {
       // Scan data that passes is posted
-      if (opcode_info(event.packet.opcode()).scan_data) continue;
+      if (opcode_info(event.packet.opcode()).scan_data) {
+        model_->scan_data(event.packet);
+        scan_packets_++;
+        continue;
+      }
       item.request = event.packet;
       item.request.port = port;
       item.nodes = nodes_of(item.request);

@@ -120,6 +120,9 @@ class ModelBridge {
   void send_words(const std::vector<uint32_t>& words, int port = kParallel);
   // The idle limit, checked by the model for a pause of the given length on a port
   void idle(int port, uint64_t cycles);
+  // Copies the harness's chain contents into the model, while nothing shifts or waits to
+  void sync_chains();
+  uint64_t scan_packets() const { return scan_packets_; }  // scan data packets that passed
 
   // RECEIVING
   // The checked response to (opcode, seq) on a port; fails the test when it does not come
@@ -191,6 +194,7 @@ class ModelBridge {
   uint64_t last_word_target_ = 0;
   bool polling_ = false;
   uint64_t compared_ = 0;
+  uint64_t scan_packets_ = 0;
   uint64_t refused_ = 0;
 };
 
