@@ -1,0 +1,532 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+
+#include "scan_chain_model.h"
+#include "top_session.h"
+
+using namespace tmb;
+
+namespace {
+
+// SCAN STEPS ON TOP OF THE SESSION
+class ScanBench {
+ public:
+  explicit ScanBench(Session& session_in)
+      : session(session_in), harness(session_in.harness), bridge(session_in.bridge), chains(session_in.harness) {
+    rebase();
+    harness.every_cycle([this] {
+      const uint64_t sent = harness.port_in().words_sent();
+      for (auto& [target, cycle] : marks_) {
+        if (!cycle && sent >= target) cycle = harness.cycle();
+      }
+    });
+  }
+
+  Session& session;
+  Harness& harness;
+  ModelBridge& bridge;
+  ScanChainModel chains;
+
+  int nodes() const { return session.nodes(); }
+  int vector_words() const { return session.build().vector_words; }
+  ScanNodeModel& model(int node) { return bridge.model().nodes[node]->scan; }
+
+  // The model's counts start again with each new model, the chains' counts never do
+  void rebase() {
+    shift_base_.assign(nodes(), 0);
+    capture_base_.assign(nodes(), 0);
+    for (int node = 0; node < nodes(); node++) {
+      shift_base_[node] = chains.shifts(node) - model(node).shifts;
+      capture_base_[node] = chains.capture_shifts(node).size() - model(node).capture_points.size();
+    }
+  }
+
+  // New chain lengths and configuration of the nodes in the mask, while nothing shifts
+  void setup(uint32_t mask, int length, int pulses, bool compare = false, uint32_t compare_mask = 0xFF) {
+    for (int node = 0; node < nodes(); node++) {
+      if ((mask >> node) & 1u) chains.set_length(node, length);
+    }
+    bridge.sync_chains();
+    const uint32_t word0 = static_cast<uint32_t>(length) | (static_cast<uint32_t>(pulses) << 16) |
+                           (compare ? 1u << 20 : 0u);
+    session.ok(route_to(mask), TMB_OP_SCAN_CONFIG, {word0, compare_mask});
+  }
+
+  uint32_t route_to(uint32_t mask) const {
+    if (__builtin_popcount(mask) == 1 && mask != session.all_nodes()) return to_node(__builtin_ctz(mask));
+    return to_nodes(mask);
+  }
+
+  std::vector<uint32_t> random_vectors(int vectors) {
+    std::vector<uint32_t> words(static_cast<size_t>(vectors) * vector_words());
+    for (uint32_t& word : words) word = static_cast<uint32_t>(harness.random()());
+    return words;
+  }
+
+  void set_slice(std::vector<uint32_t>& words, int vector, int node, uint32_t slice) const {
+    const int bit = node * session.build().chains_per_node;
+    uint32_t& word = words[static_cast<size_t>(vector) * vector_words() + bit / 32];
+    word = (word & ~(0xFFu << (bit % 32))) | ((slice & 0xFFu) << (bit % 32));
+  }
+
+  // Sends the words as scan data packets of random whole-vector sizes up to the largest. In compare
+  // mode a packet holds whole pairs of stimulus and expected vectors.
+  void load(uint32_t route, const std::vector<uint32_t>& words, int largest = TMB_MAX_SCAN_PAYLOAD,
+            bool random_sizes = true, bool pairs = false) {
+    const int step = vector_words() * (pairs ? 2 : 1);
+    size_t at = 0;
+    while (at < words.size()) {
+      const int left = static_cast<int>(words.size() - at);
+      const int most = std::min(left, largest) / step;
+      const int vectors = random_sizes ? static_cast<int>(harness.random_range(1, most)) : most;
+      const std::vector<uint32_t> chunk(words.begin() + at, words.begin() + at + vectors * step);
+      bridge.send(bridge.request(route, TMB_OP_SCAN_DATA, chunk));
+      at += chunk.size();
+      payload_words += chunk.size();
+    }
+  }
+
+  void capture() { session.ok(to_root(), TMB_OP_SCAN_CAPTURE); }
+  void capture_posted() { bridge.send(bridge.request(to_root(), TMB_OP_SCAN_CAPTURE)); }
+
+  // Index that the port's word counter reaches when every word queued so far has entered
+  uint64_t queued_end() const { return harness.port_in().words_sent() + harness.port_in().pending(); }
+  void mark(uint64_t target) { marks_.emplace(target, 0); }
+  uint64_t marked(uint64_t target) const { return marks_.count(target) ? marks_.at(target) : 0; }
+
+  // Expected vectors of an unload in compare mode: what the model's chains will give out, with
+  // every flip_every-th vector of each node disturbed in one chain of the compare mask
+  std::vector<uint32_t> compare_unload(uint32_t mask, int length, int flip_every, uint32_t compare_mask) {
+    std::vector<int> compared;
+    for (int chain = 0; chain < 8; chain++) {
+      if ((compare_mask >> chain) & 1u) compared.push_back(chain);
+    }
+    std::vector<uint32_t> words = random_vectors(2 * length);
+    for (int node = 0; node < nodes(); node++) {
+      if (!((mask >> node) & 1u)) continue;
+      const std::vector<std::deque<bool>>& cells = model(node).chains;
+      for (int vector = 0; vector < length; vector++) {
+        uint32_t expected = 0;
+        for (size_t chain = 0; chain < cells.size(); chain++) {
+          const std::deque<bool>& chain_cells = cells[chain];
+          const int index = static_cast<int>(chain_cells.size()) - 1 - vector;
+          if (index >= 0 && chain_cells[index]) expected |= 1u << chain;
+        }
+        if (flip_every > 0 && (vector + node) % flip_every == 0 && !compared.empty()) {
+          expected ^= 1u << compared[harness.random_range(0, compared.size() - 1)];
+        }
+        set_slice(words, 2 * vector + 1, node, expected);
+      }
+    }
+    return words;
+  }
+
+  // Waits until every node has shifted exactly what the model shifted, then compares the chain
+  // contents and the shift count at every capture pulse with the model
+  bool check_delivered(const std::string& where, uint64_t max_cycles = 400000) {
+    auto delivered = [&] {
+      for (int node = 0; node < nodes(); node++) {
+        if (chains.shifts(node) - shift_base_[node] < model(node).shifts) return false;
+      }
+      return harness.port_in().idle();
+    };
+    const bool done = harness.wait_until(delivered, max_cycles);
+    harness.step(64);
+    bool good = true;
+    for (int node = 0; node < nodes(); node++) {
+      const uint64_t seen = chains.shifts(node) - shift_base_[node];
+      const uint64_t want = model(node).shifts;
+      if (seen != want) {
+        good = harness.check(false, where + ": node " + std::to_string(node) + " shifted " + std::to_string(seen) +
+                                        " vectors, the model " + std::to_string(want) +
+                                        (done ? "" : " (timed out)"));
+        continue;
+      }
+      for (int chain = 0; chain < session.build().chains_per_node; chain++) {
+        const std::deque<bool>& cells = harness.scan().chain(node, chain);
+        const std::deque<bool>& expected = model(node).chains[chain];
+        if (cells != expected) {
+          size_t cell = 0;
+          while (cell < cells.size() && cell < expected.size() && cells[cell] == expected[cell]) cell++;
+          good = harness.check(false, where + ": node " + std::to_string(node) + " chain " + std::to_string(chain) +
+                                          " differs from the model first at cell " + std::to_string(cell) + " of " +
+                                          std::to_string(cells.size()));
+          break;
+        }
+      }
+      const std::vector<uint64_t>& seen_points = chains.capture_shifts(node);
+      const std::vector<uint64_t>& want_points = model(node).capture_points;
+      if (seen_points.size() - capture_base_[node] != want_points.size()) {
+        good = harness.check(false, where + ": node " + std::to_string(node) + " gave " +
+                                        std::to_string(seen_points.size() - capture_base_[node]) +
+                                        " capture pulses, the model " + std::to_string(want_points.size()));
+        continue;
+      }
+      for (size_t pulse = 0; pulse < want_points.size(); pulse++) {
+        const uint64_t seen_point = seen_points[capture_base_[node] + pulse] - shift_base_[node];
+        if (seen_point != want_points[pulse]) {
+          good = harness.check(false, where + ": node " + std::to_string(node) + " capture pulse " +
+                                          std::to_string(pulse) + " came after " + std::to_string(seen_point) +
+                                          " shifts, the model after " + std::to_string(want_points[pulse]));
+          break;
+        }
+      }
+    }
+    return good && check_same_clock(where);
+  }
+
+  // Every node gives the pulses of a strobe on the same clock edge
+  bool check_same_clock(const std::string& where) {
+    for (int node = 1; node < nodes(); node++) {
+      if (model(node).capture_count != model(0).capture_count) continue;
+      const std::vector<uint64_t>& first = chains.capture_times(0);
+      const std::vector<uint64_t>& times = chains.capture_times(node);
+      const size_t count = std::min(first.size() - capture_base_[0], times.size() - capture_base_[node]);
+      for (size_t pulse = 0; pulse < count; pulse++) {
+        if (times[capture_base_[node] + pulse] != first[capture_base_[0] + pulse]) {
+          return harness.check(false, where + ": capture pulse " + std::to_string(pulse) + " of node " +
+                                          std::to_string(node) + " is " +
+                                          std::to_string(times[capture_base_[node] + pulse]) + " ps, node 0's " +
+                                          std::to_string(first[capture_base_[0] + pulse]) + " ps");
+        }
+      }
+    }
+    return true;
+  }
+
+  // SCAN_READ of every node; the bridge compares each answer with the model
+  void read_all() {
+    std::string summary = "SCAN_READ:";
+    for (int node = 0; node < nodes(); node++) {
+      const Packet response = bridge.command(to_node(node), TMB_OP_SCAN_READ);
+      if (harness.check(response.status() == TMB_ST_OK && response.payload.size() == 4,
+                        "SCAN_READ of node " + std::to_string(node) + ": " + response.describe())) {
+        summary += " " + hex_word(response.payload[0]) + "/" + std::to_string(response.payload[1]);
+      }
+    }
+    harness.note(summary);
+  }
+
+  uint64_t payload_words = 0;
+
+ private:
+  std::vector<uint64_t> shift_base_;
+  std::vector<uint64_t> capture_base_;
+  std::map<uint64_t, uint64_t> marks_;
+};
+
+uint32_t random_mask(Harness& harness, uint32_t all) {
+  uint32_t mask = 0;
+  while (mask == 0 || mask == all) mask = static_cast<uint32_t>(harness.random()()) & all;
+  return mask;
+}
+
+// Loads, captures and unloads in MISR and compare mode for one chain length
+void load_capture_round(ScanBench& bench, int length, int patterns) {
+  Harness& harness = bench.harness;
+  const uint32_t all = bench.session.all_nodes();
+  const std::string name = std::to_string(length) + "-vector chains";
+  const int pulses = static_cast<int>(harness.random_range(1, 3));
+  bench.setup(all, length, pulses);
+
+  // Broadcast, multicast and unicast patterns back to back, a capture after each
+  for (int pattern = 0; pattern < patterns; pattern++) {
+    switch (pattern % 3) {
+      case 0: bench.load(to_nodes(all), bench.random_vectors(length)); break;
+      case 1: bench.load(to_nodes(random_mask(harness, all)), bench.random_vectors(length)); break;
+      default:
+        for (int node = 0; node < bench.nodes(); node++) bench.load(to_node(node), bench.random_vectors(length));
+        break;
+    }
+    bench.capture();
+  }
+  bench.load(to_nodes(all), bench.random_vectors(length));
+  bench.check_delivered(name + ", MISR unload");
+  bench.read_all();
+  bool signature = false;
+  for (int node = 0; node < bench.nodes(); node++) signature |= bench.model(node).misr != 0;
+  harness.check(signature, name + ": every node's MISR is zero, so the unload shows nothing");
+
+  // Compare mode with planted mismatches under a random chain mask
+  const uint32_t compare_mask = static_cast<uint32_t>(harness.random_range(1, 254));
+  bench.setup(all, length, pulses, true, compare_mask);
+  bench.load(to_nodes(all), bench.random_vectors(2 * length), TMB_MAX_SCAN_PAYLOAD, true, true);
+  bench.capture();
+  bench.load(to_nodes(all), bench.compare_unload(all, length, 3, compare_mask), TMB_MAX_SCAN_PAYLOAD, true, true);
+  bench.check_delivered(name + ", compare unload");
+  bench.read_all();
+  uint32_t fails = 0;
+  for (int node = 0; node < bench.nodes(); node++) fails += bench.model(node).fail_count;
+  harness.check(fails > 0, name + ": no mismatch was planted under the compare mask");
+}
+
+}  // namespace
+
+// LOADS, CAPTURES AND UNLOADS
+
+TMB_TEST(scan_load_capture, 20000000) {
+  Session session(harness);
+  session.boot();
+  ScanBench bench(session);
+  for (int length : {1, 13, 64}) load_capture_round(bench, length, 3);
+  session.finish();
+}
+
+// The longest chain that SCAN_CONFIG can describe
+TMB_TEST(scan_longest_chain, 80000000) {
+  Session session(harness);
+  session.boot();
+  ScanBench bench(session);
+  const uint32_t all = session.all_nodes();
+  const int length = 0xFFFF;
+  bench.setup(all, length, 1);
+  bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+  bench.capture();
+  bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+  bench.check_delivered("65,535-vector chains", 40000000);
+  bench.read_all();
+  session.finish();
+}
+
+// CAPTURE RIGHT AFTER A LOAD TO THE LAST NODE
+
+TMB_TEST(scan_capture_after_load, 8000000) {
+  Session session(harness);
+  session.boot();
+  ScanBench bench(session);
+  harness.port_in().gap = 0;
+  const int last = session.nodes() - 1;
+  for (int length : {3, 16, 64, 1}) {
+    bench.setup(session.all_nodes(), length, static_cast<int>(harness.random_range(1, 2)));
+    for (int round = 0; round < 3; round++) {
+      bench.load(to_node(last), bench.random_vectors(length));
+      bench.capture_posted();
+    }
+    bench.load(to_node(last), bench.random_vectors(length));
+    harness.require(bench.bridge.settle(kParallel, 400000), "SCAN_CAPTURE not answered");
+    bench.check_delivered("capture after a load of " + std::to_string(length) + " vectors to node " +
+                          std::to_string(last));
+    bench.read_all();
+  }
+  session.finish();
+}
+
+// CUT-OFF AND CORRUPTED SCAN PACKETS, EACH FOLLOWED BY A GOOD ONE
+
+TMB_TEST(scan_cut_then_good, 8000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  ScanBench bench(session);
+  const uint32_t all = session.all_nodes();
+  const int length = 16;
+  const uint64_t wait = 4 * TMB_IDLE_LIMIT_RESET;
+  bench.setup(all, length, 1);
+
+  enum Cut { kAfterHeader, kMidPayload, kBeforeCrc, kBadCrc };
+  for (int behind_good = 0; behind_good < 2; behind_good++) {
+    for (Cut cut : {kAfterHeader, kMidPayload, kBeforeCrc, kBadCrc}) {
+      // The second pass sends a good packet right in front of the bad one
+      harness.port_in().gap = behind_good ? 0.0 : 0.25;
+      if (behind_good) bench.load(to_nodes(all), bench.random_vectors(8), TMB_MAX_SCAN_PAYLOAD, false);
+
+      const std::vector<uint32_t> payload = bench.random_vectors(8);
+      std::vector<uint32_t> words = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, payload).frame();
+      switch (cut) {
+        case kAfterHeader: words.resize(3); break;
+        case kMidPayload: words.resize(3 + payload.size() / 2); break;
+        case kBeforeCrc: words.resize(words.size() - 1); break;
+        case kBadCrc: words.back() ^= 0x00010000u; break;
+      }
+      bridge.send_words(words);
+      if (cut != kBadCrc) {
+        harness.require(harness.wait_until([&] { return harness.port_in().idle(); }, 20000),
+                        "the port did not take the cut packet");
+        bridge.idle(kParallel, wait);
+        harness.step(wait);
+      }
+      harness.require(bridge.settle(kParallel, 200000), "no error response to the bad scan packet");
+      bridge.follow_framer(kParallel);
+
+      harness.port_in().gap = 0.25;
+      bench.load(to_nodes(all), bench.random_vectors(8), TMB_MAX_SCAN_PAYLOAD, false);
+      bench.check_delivered("good packet after cut " + std::to_string(cut) + (behind_good ? " behind a good one" : ""));
+    }
+  }
+
+  // The chains hold only good data: capture it and unload into the MISR
+  bench.capture();
+  bench.load(to_nodes(all), bench.random_vectors(length));
+  bench.check_delivered("unload after the bad packets");
+  bench.read_all();
+  session.command(to_root(), TMB_OP_READ_COUNTERS);
+  session.finish();
+}
+
+// RESETS WHILE THE CHAINS SHIFT
+
+TMB_TEST(scan_resets, 8000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  ScanBench bench(session);
+  const uint32_t all = session.all_nodes();
+  const int last = session.nodes() - 1;
+  const int length = 40;
+
+  for (int round = 0; round < 2; round++) {
+    // A core reset with several packets shifting and more on the way
+    bench.setup(all, length, 2);
+    bench.load(to_nodes(all), bench.random_vectors(4 * length));
+    const uint64_t before = bench.chains.total_shifts();
+    harness.require(harness.wait_until([&] { return bench.chains.total_shifts() > before + 8; }, 100000),
+                    "the chains never started to shift");
+    bridge.core_reset_assert();
+    harness.step(harness.random_range(4, 30));
+
+    // First word in the first cycle after the release, a load in one round and a configuration in the other
+    harness.port_in().gap = 0;
+    bridge.core_reset_release();
+    bench.rebase();
+    if (round == 0) {
+      bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+      session.ok(to_nodes(all), TMB_OP_SCAN_CONFIG, {static_cast<uint32_t>(length) | (2u << 16), 0xFF});
+    } else {
+      session.ok(to_nodes(all), TMB_OP_SCAN_CONFIG, {static_cast<uint32_t>(length) | (2u << 16), 0xFF});
+      bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+    }
+    harness.port_in().gap = 0.25;
+    harness.require(bench.bridge.settle(kParallel, 400000), "commands after the core reset not answered");
+    bench.check_delivered("load after the core reset");
+    bench.capture();
+    bench.load(to_nodes(all), bench.random_vectors(length));
+    bench.check_delivered("unload after the core reset");
+    bench.read_all();
+  }
+
+  // A TAP reset while node 0 shifts, then a scan command through the TAP in the first scan after it
+  bench.setup(all, length, 1);
+  bench.load(to_node(0), bench.random_vectors(4 * length));
+  const uint64_t before = bench.chains.shifts(0);
+  harness.require(harness.wait_until([&] { return bench.chains.shifts(0) > before + 8; }, 100000),
+                  "node 0 never started to shift");
+  const uint64_t at_reset = bench.chains.shifts(0);
+  bridge.tap_reset_pin();
+  harness.check(at_reset - before < static_cast<uint64_t>(4 * length),
+                "node 0 finished shifting before the TAP reset, so the reset met no shift");
+  session.ok(to_node(last), TMB_OP_SCAN_CONFIG, {static_cast<uint32_t>(length) | (1u << 16), 0xFF}, kTapPort);
+  const Packet read = bridge.command(to_node(last), TMB_OP_SCAN_READ, {}, kTapPort);
+  harness.check(read.status() == TMB_ST_OK, "SCAN_READ through the TAP after its reset: " + read.describe());
+  bench.capture();
+  bench.load(to_nodes(all), bench.random_vectors(length));
+  bench.check_delivered("unload after the TAP reset");
+  bench.read_all();
+  session.command(to_root(), TMB_OP_READ_COUNTERS);
+  session.finish();
+}
+
+// LOADS STAGED BEHIND A WAITING CAPTURE
+
+TMB_TEST(scan_overlap, 8000000) {
+  Session session(harness);
+  session.boot();
+  ScanBench bench(session);
+  const uint32_t all = session.all_nodes();
+  const int length = 2 * TMB_MAX_SCAN_PAYLOAD / bench.vector_words();
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+
+  // Two full packets in front of the capture, so it waits at least one packet's shift time
+  for (int round = 0; round < 3; round++) {
+    bench.setup(all, length, 1);
+    bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+    bench.capture_posted();
+
+    // Two packets fill both halves of every node's buffer and a third must wait for the strobe
+    const int vectors = 32 / bench.vector_words() * (round + 1);
+    const uint64_t first_start = bench.queued_end();
+    bench.load(to_nodes(all), bench.random_vectors(vectors), TMB_MAX_SCAN_PAYLOAD, false);
+    const uint64_t first_end = bench.queued_end();
+    bench.mark(first_end);
+    bench.load(to_nodes(all), bench.random_vectors(vectors), TMB_MAX_SCAN_PAYLOAD, false);
+    bench.load(to_nodes(all), bench.random_vectors(vectors), TMB_MAX_SCAN_PAYLOAD, false);
+    const size_t strobes = bench.chains.capture_cycles(0).size();
+    harness.require(bench.bridge.settle(kParallel, 400000), "SCAN_CAPTURE not answered");
+    bench.check_delivered("loads behind a capture, round " + std::to_string(round));
+
+    // The first packet behind the capture entered the port before the strobe
+    const std::vector<uint64_t>& cycles = bench.chains.capture_cycles(0);
+    if (harness.check(cycles.size() > strobes, "no capture pulse on node 0")) {
+      const uint64_t strobe = cycles[strobes];
+      const uint64_t entered = bench.marked(first_end);
+      harness.note("round " + std::to_string(round) + ": first packet behind the capture, " +
+                   std::to_string(first_end - first_start) + " words, in by cycle " + std::to_string(entered) +
+                   ", strobe at cycle " + std::to_string(strobe));
+      harness.check(entered != 0 && entered < strobe,
+                    "the packet sent behind SCAN_CAPTURE was not taken in before the strobe, so loading does not "
+                    "overlap the capture's wait");
+    }
+    bench.capture();
+    bench.load(to_nodes(all), bench.random_vectors(length));
+    bench.check_delivered("unload, round " + std::to_string(round));
+    bench.read_all();
+  }
+  session.finish();
+}
+
+// BUS EFFICIENCY OF SCAN LOADS
+
+namespace {
+
+double efficiency_set(ScanBench& bench, int length, int patterns) {
+  Harness& harness = bench.harness;
+  const uint32_t all = bench.session.all_nodes();
+  bench.setup(all, length, 1);
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+
+  const uint64_t first = bench.queued_end() + 1;
+  bench.mark(first);
+  const uint64_t words_before = bench.payload_words;
+  uint64_t last = 0;
+  for (int pattern = 0; pattern < patterns; pattern++) {
+    bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+    last = bench.queued_end();
+    if (pattern + 1 < patterns) bench.capture_posted();
+  }
+  bench.mark(last);
+  const uint64_t payload = bench.payload_words - words_before;
+  bench.capture_posted();
+  bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+  harness.require(bench.bridge.settle(kParallel, 4000000), "SCAN_CAPTURE not answered");
+  bench.check_delivered(std::to_string(length) + "-vector efficiency set");
+  bench.read_all();
+
+  const uint64_t start = bench.marked(first);
+  const uint64_t end = bench.marked(last);
+  if (!harness.check(start != 0 && end >= start, "the window of the efficiency set was not seen")) return 0;
+  const uint64_t clocks = end - start + 1;
+  const double efficiency = static_cast<double>(payload) / static_cast<double>(clocks);
+  char line[200];
+  std::snprintf(line, sizeof line,
+                "scan efficiency, %d-bit chains: %llu payload words in %llu port clocks, %.2f%% of the payload bits "
+                "(target 95%%)",
+                length, static_cast<unsigned long long>(payload), static_cast<unsigned long long>(clocks),
+                100.0 * efficiency);
+  std::printf("%s\n", line);
+  harness.note(line);
+  harness.check(efficiency >= 0.95, std::string("below the 95% target: ") + line);
+  return efficiency;
+}
+
+}  // namespace
+
+TMB_TEST(scan_efficiency, 4000000) {
+  Session session(harness);
+  session.boot();
+  ScanBench bench(session);
+  efficiency_set(bench, 512, 4);
+  efficiency_set(bench, 64, 16);
+  session.finish();
+}
