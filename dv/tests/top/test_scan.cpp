@@ -324,9 +324,9 @@ TMB_TEST(scan_cut_then_good, 8000000) {
   const uint64_t wait = 4 * TMB_IDLE_LIMIT_RESET;
   bench.setup(all, length, 1);
 
-  enum Cut { kAfterHeader, kMidPayload, kBeforeCrc, kBadCrc };
+  enum Cut { kAfterHeader, kFirstVector, kMidPayload, kBeforeCrc, kBadCrc };
   for (int behind_good = 0; behind_good < 2; behind_good++) {
-    for (Cut cut : {kAfterHeader, kMidPayload, kBeforeCrc, kBadCrc}) {
+    for (Cut cut : {kAfterHeader, kFirstVector, kMidPayload, kBeforeCrc, kBadCrc}) {
       // The second pass sends a good packet right in front of the bad one
       harness.port_in().gap = behind_good ? 0.0 : 0.25;
       if (behind_good) bench.load(to_nodes(all), bench.random_vectors(8), TMB_MAX_SCAN_PAYLOAD, false);
@@ -335,6 +335,7 @@ TMB_TEST(scan_cut_then_good, 8000000) {
       std::vector<uint32_t> words = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, payload).frame();
       switch (cut) {
         case kAfterHeader: words.resize(3); break;
+        case kFirstVector: words.resize(3 + bench.vector_words()); break;
         case kMidPayload: words.resize(3 + payload.size() / 2); break;
         case kBeforeCrc: words.resize(words.size() - 1); break;
         case kBadCrc: words.back() ^= 0x00010000u; break;
@@ -354,6 +355,22 @@ TMB_TEST(scan_cut_then_good, 8000000) {
       bench.check_delivered("good packet after cut " + std::to_string(cut) + (behind_good ? " behind a good one" : ""));
     }
   }
+
+  // Back to back: a setup of nodes 0 and 1, a packet cut after its first vector, a good packet for
+  // every node and a capture
+  bridge.send(bridge.request(to_nodes(3), TMB_OP_SCAN_CONFIG, {static_cast<uint32_t>(length) | (1u << 16), 0xFF}));
+  std::vector<uint32_t> cut_words = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, bench.random_vectors(8)).frame();
+  cut_words.resize(3 + bench.vector_words());
+  bridge.send_words(cut_words);
+  harness.require(harness.wait_until([&] { return harness.port_in().idle(); }, 20000),
+                  "the port did not take the cut packet");
+  bridge.idle(kParallel, wait);
+  harness.step(wait);
+  bridge.follow_framer(kParallel);
+  bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+  bench.capture_posted();
+  harness.require(bridge.settle(kParallel, 200000), "responses missing after the setup and the capture");
+  bench.check_delivered("capture behind a cut packet and a good one");
 
   // The chains hold only good data: capture it and unload into the MISR
   bench.capture();
