@@ -87,7 +87,11 @@ class ScanBench {
     }
   }
 
-  void capture() { session.ok(to_root(), TMB_OP_SCAN_CAPTURE); }
+  // The capture answers once every chain has stopped, which takes four clocks per vector still to shift
+  void capture(uint64_t max_cycles = 60000) {
+    const Packet response = bridge.command(to_root(), TMB_OP_SCAN_CAPTURE, {}, kParallel, max_cycles);
+    harness.require(response.status() == TMB_ST_OK, "SCAN_CAPTURE: " + response.describe());
+  }
   void capture_posted() { bridge.send(bridge.request(to_root(), TMB_OP_SCAN_CAPTURE)); }
 
   // Index that the port's word counter reaches when every word queued so far has entered
@@ -282,7 +286,7 @@ TMB_TEST(scan_longest_chain, 80000000) {
   const int length = 0xFFFF;
   bench.setup(all, length, 1);
   bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
-  bench.capture();
+  bench.capture(8 * static_cast<uint64_t>(length) * bench.vector_words() + 60000);
   bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
   bench.check_delivered("65,535-vector chains", 40000000);
   bench.read_all();
