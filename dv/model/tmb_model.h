@@ -81,7 +81,7 @@ constexpr uint32_t kScanCountLimit = 0xFFFFu;
 
 struct ScanNodeModel {
   int chain_length = 0;  // vectors, the unload window after a capture
-  int capture_count = 0;
+  int capture_count = 1;  // one pulse per strobe until the first SCAN_CONFIG
   bool compare = false;
   uint32_t compare_mask = 0;
   std::vector<std::deque<bool>> chains;  // front is the scan-in end
