@@ -414,14 +414,22 @@ TMB_TEST(scan_resets, 8000000) {
       bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
       session.ok(to_nodes(all), TMB_OP_SCAN_CONFIG, {static_cast<uint32_t>(length) | (2u << 16), 0xFF});
     } else {
-      session.ok(to_nodes(all), TMB_OP_SCAN_CONFIG, {static_cast<uint32_t>(length) | (2u << 16), 0xFF});
-      bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
+      // Every node controller busy, then a compare-mode setup with its data right behind it. Data
+      // shifted before the setup has run would shift every vector instead of every other one.
+      for (int node = 0; node < session.nodes(); node++) bridge.send(bridge.request(to_node(node), TMB_OP_READ_STATUS));
+      bridge.send(bridge.request(to_nodes(all), TMB_OP_SCAN_CONFIG,
+                                 {static_cast<uint32_t>(length) | (2u << 16) | (1u << 20), 0xFF}));
+      bench.load(to_nodes(all), bench.random_vectors(2 * length), TMB_MAX_SCAN_PAYLOAD, false, true);
     }
     harness.port_in().gap = 0.25;
     harness.require(bench.bridge.settle(kParallel, 400000), "commands after the core reset not answered");
     bench.check_delivered("load after the core reset");
     bench.capture();
-    bench.load(to_nodes(all), bench.random_vectors(length));
+    if (round == 0) {
+      bench.load(to_nodes(all), bench.random_vectors(length));
+    } else {
+      bench.load(to_nodes(all), bench.compare_unload(all, length, 3, 0xFF), TMB_MAX_SCAN_PAYLOAD, true, true);
+    }
     bench.check_delivered("unload after the core reset");
     bench.read_all();
   }
