@@ -6,6 +6,7 @@
 
 #include "Vtmb_harness_top.h"
 #include "tap_driver.h"
+#include "svdpi.h"
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_fst_c.h"
@@ -261,15 +262,13 @@ void Harness::clock_rise() {
   const bool reset_low = !top_->rst_n;
 
   // Port rules
-  if (reset_low) {
-    reset_seen_ = true;
-    if (port_out_.assembler_.abort()) ++port_out_.truncated_;
-  }
+  if (reset_low) reset_seen_ = true;
   const bool in_reset = reset_low && reset_edges_ >= 1;
   const bool booting = !reset_low && !top_->boot_done;
   if (check_ready_in_reset && top_->port_in_ready && (in_reset || booting)) {
     check(false, std::string("port_in_ready high while ") + (in_reset ? "rst_n is low" : "booting"));
   }
+  if (check_ready_in_reset && out_valid && in_reset) check(false, "port_out_valid high while rst_n is low");
   if (check_output_hold && !reset_seen_ && last_out_valid_ && !last_out_ready_) {
     if (!out_valid || out_data != last_out_data_) {
       check(false, "port_out valid or data changed before ready");
@@ -298,6 +297,10 @@ void Harness::clock_rise() {
     ++port_out_.words_received_;
     port_out_.assembler_.push(out_data, cycle_);
   }
+
+  // The reset is synchronized, so a word can still leave at the first edge after rst_n falls. It
+  // belongs to the packet that the reset cuts.
+  if (reset_low && port_out_.assembler_.abort()) ++port_out_.truncated_;
 
   post_edge();
 
@@ -512,6 +515,67 @@ RowBits Harness::func_read_data(int array) const {
 }
 
 bool Harness::test_active(int array) const { return get_bits(top_->test_active, array, 1); }
+
+// FUSE MACRO MODEL
+extern "C" void tmb_fuse_flip(int word, int bit_index);
+extern "C" long long tmb_fuse_peek(int word);
+
+// REPAIR CHAIN DAMAGE
+namespace {
+
+struct ChainDamage {
+  int chain_bits = 0;
+  int offset = 0;
+  bool every_pass = false;
+  int64_t base = -1;
+  uint64_t count = 0;
+};
+
+ChainDamage chain_damage;
+
+}  // namespace
+
+extern "C" int tmb_chain_damage_due(int shift) {
+  ChainDamage& damage = chain_damage;
+  if (damage.chain_bits <= 0) return 0;
+  if (damage.base < 0) damage.base = shift;
+  const int64_t position = shift - damage.base;
+  if (position < damage.chain_bits || position % damage.chain_bits != damage.offset) return 0;
+  if (!damage.every_pass && position >= 2 * damage.chain_bits) return 0;
+  damage.count++;
+  return 1;
+}
+
+void Harness::damage_chain(int chain_bits, int offset, bool every_pass) {
+  require(chain_bits == 0 || (offset >= 0 && offset < chain_bits), "chain damage offset out of range");
+  chain_damage.chain_bits = chain_bits;
+  chain_damage.offset = offset;
+  chain_damage.every_pass = every_pass;
+  chain_damage.base = -1;
+}
+
+uint64_t Harness::chain_damage_count() const { return chain_damage.count; }
+
+// Scope names start with the model's own name, here the same as the top module's
+void Harness::fuse_scope() {
+  Verilated::threadContextp(context_.get());
+  const std::string name = std::string(top_->name()) + ".tmb_harness_top";
+  const svScope scope = svGetScopeFromName(name.c_str());
+  require(scope != nullptr, "the harness top's scope for the fuse hooks is missing");
+  svSetScope(scope);
+}
+
+void Harness::fuse_flip(int word, int bit) {
+  require(word >= 0 && word < 64 && bit >= 0 && bit < 39, "fuse bit out of range");
+  fuse_scope();
+  tmb_fuse_flip(word, bit);
+}
+
+uint64_t Harness::fuse_peek(int word) {
+  require(word >= 0 && word < 64, "fuse word out of range");
+  fuse_scope();
+  return static_cast<uint64_t>(tmb_fuse_peek(word)) & ((uint64_t{1} << 39) - 1);
+}
 
 // STATUS PINS
 

@@ -189,6 +189,12 @@ class Harness {
   // SCAN AND FUSE
   ScanChains& scan() { return scan_; }
   std::function<void(Harness&)> fuse_model;  // called after each rising edge when set
+  void fuse_flip(int word, int bit);          // flips one stored bit of the fuse macro model
+  uint64_t fuse_peek(int word);               // a stored 39-bit fuse word
+  // Inverts the returning chain bit at offset in the second pass of chain_bits shifts, counted from
+  // the next shift, and in every later pass as well with every_pass; chain_bits 0 turns it off
+  void damage_chain(int chain_bits, int offset, bool every_pass);
+  uint64_t chain_damage_count() const;        // bits inverted so far
 
   // OPENOCD: runs openocd against the remote_bitbang server; false with the reason on failure
   bool run_openocd(const std::vector<std::string>& commands, double timeout_seconds,
@@ -216,6 +222,7 @@ class Harness {
   void scan_after();
   void drive_scan_out();
   void post_edge();
+  void fuse_scope();
 
   HarnessOptions options_;
   BuildInfo build_;

@@ -153,6 +153,10 @@ void ModelBridge::core_reset_assert() {
   poll();
   harness.drop_port_in();
   harness.set_rst_n(false);
+
+  // The reset is synchronized, so the last word of a response can still leave at the first edge
+  harness.step();
+  poll();
   outstanding_[0].clear();
   outstanding_[1].clear();
 }

@@ -101,6 +101,19 @@ module tmb_harness_top
       .fuse_busy    (fuse_model_busy)
   );
 
+  // FUSE HOOKS
+  // Exported so that a test can damage stored words between programming and boot.
+  export "DPI-C" function tmb_fuse_flip;
+  export "DPI-C" function tmb_fuse_peek;
+
+  function automatic void tmb_fuse_flip(input int word, input int bit_index);
+    fuse_model.flip_bit(word, bit_index);
+  endfunction
+
+  function automatic longint tmb_fuse_peek(input int word);
+    return longint'(fuse_model.peek(word));
+  endfunction
+
   // DEVICE UNDER TEST
   tmb_top u_top (
       .clk            (clk),

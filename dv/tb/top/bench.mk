@@ -11,7 +11,7 @@ TOP_SOURCES := $(abspath $(wildcard dv/harness/*.cpp) dv/ram/sram_model.cpp dv/r
                  $(wildcard dv/model/*.cpp) $(wildcard dv/tests/top/*.cpp))
 TOP_DEPENDS := $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/ram/*.h dv/model/*.h dv/tests/top/*.h) include/tmb_regs.h \
                $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv dv/ram/*.sv dv/ram/ram.f) \
-               dv/harness/tmb_harness_top.sv dv/tb/top/bench.mk
+               dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv dv/tb/top/bench.mk
 TOP_CFLAGS := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/ram -I$(CURDIR)/dv/model -I$(CURDIR)/include -DTMB_CHECK_DPI
 TOP_TRACE ?=
 
@@ -24,7 +24,7 @@ build-top-small: $(TOP_BUILD)/small/Vtmb_harness_top
 $(TOP_BUILD)/%/Vtmb_harness_top: $(TOP_DEPENDS) dv/tmb_dv_%.f
 	mkdir -p $(TOP_BUILD)/$*
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(if $(TOP_TRACE),--trace-fst) --top-module tmb_harness_top \
-	  -Mdir $(TOP_BUILD)/$* -f dv/tmb_dv_$*.f dv/harness/tmb_harness_top.sv $(TOP_SOURCES) \
+	  -Mdir $(TOP_BUILD)/$* -f dv/tmb_dv_$*.f dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv $(TOP_SOURCES) \
 	  -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz
 
 $(TOP_BUILD)/sram_model_test: dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp dv/ram/sram_model.h
