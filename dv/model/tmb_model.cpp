@@ -259,7 +259,7 @@ Packet Model::root(const Packet& request) {
 
   switch (request.opcode()) {
     case TMB_OP_ROOT_STATUS:
-      return answer(TMB_ST_OK, {1u, static_cast<uint32_t>(build.nodes) | (static_cast<uint32_t>(build.arrays()) << 8) |
+      return answer(TMB_ST_OK, {1u | (boot_error ? 2u : 0u), static_cast<uint32_t>(build.nodes) | (static_cast<uint32_t>(build.arrays()) << 8) |
                                         (static_cast<uint32_t>(build.nodes * build.chains_per_node) << 16),
                                 budget, 0u});
 
