@@ -156,6 +156,11 @@ class NodeModel {
 
   Packet execute(const Packet& request);
   bool has_rdw() const;
+  // Operations of the configured algorithm on a slot, pauses excluded
+  uint64_t operations(int slot) const;
+  // STOP by the rule at the end of a run. last_issued holds the slots whose last operation had issued
+  // by the clock the node decoded the STOP, which only the design's timing decides
+  Packet stop(const Packet& request, uint32_t last_issued);
 
  private:
   Packet answer(const Packet& request, uint32_t status, std::vector<uint32_t> payload) const;

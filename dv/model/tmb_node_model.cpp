@@ -35,6 +35,34 @@ bool NodeModel::has_rdw() const {
   return false;
 }
 
+uint64_t NodeModel::operations(int slot) const {
+  uint64_t count = 0;
+  for (uint32_t word : elements) {
+    if (word & TMB_ELEMENT_PAUSE) continue;
+    count += static_cast<uint64_t>(build.slot[slot].depth) * (((word >> TMB_ELEMENT_LAST_OP_SHIFT) & 7) + 1);
+  }
+  return count;
+}
+
+Packet NodeModel::stop(const Packet& request, uint32_t last_issued) {
+  // Every masked array must be waiting or running with its last operation still to be issued, and a
+  // run of pauses alone has none
+  uint32_t mask = request.slot_mask();
+  for (int slot = 0; slot < build.slots; slot++) {
+    if (!(mask & (1u << slot))) continue;
+    const ArrayModel& array = *arrays[slot];
+    bool running = array.in_flight && !array.timing_stopped && array.state != TMB_ARRAY_STOPPED;
+    bool last_to_issue = operations(slot) > 0 && !(last_issued & (1u << slot));
+    if (!running || !last_to_issue) return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
+  }
+
+  // The stop point is set by timing, at or before the last operation
+  for (int slot = 0; slot < build.slots; slot++) {
+    if (mask & (1u << slot)) arrays[slot]->timing_stopped = true;
+  }
+  return answer_flags(request, TMB_ST_OK, mask, 0);
+}
+
 Packet NodeModel::config_alg(const Packet& request) {
   for (const auto& array : arrays) {
     uint32_t state = array->visible_state();
@@ -190,18 +218,7 @@ Packet NodeModel::execute(const Packet& request) {
     case TMB_OP_CONFIG_ALG: return config_alg(request);
     case TMB_OP_START: return start(request);
 
-    case TMB_OP_STOP: {
-      for (int slot = 0; slot < build.slots; slot++) {
-        if (!(mask & (1u << slot))) continue;
-        const ArrayModel& array = *arrays[slot];
-        bool running = array.in_flight && !array.timing_stopped && array.state != TMB_ARRAY_STOPPED;
-        if (!running) return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
-      }
-      for (int slot = 0; slot < build.slots; slot++) {
-        if (mask & (1u << slot)) arrays[slot]->timing_stopped = true;
-      }
-      return answer_flags(request, TMB_ST_OK, mask, 0);
-    }
+    case TMB_OP_STOP: return stop(request, 0);
 
     case TMB_OP_RESUME: {
       for (int slot = 0; slot < build.slots; slot++) {

@@ -91,6 +91,53 @@ static void march_cases() {
   check(array.stream.size() == 2, "raw view records");
 }
 
+static void stop_cases() {
+  BuildConfig build = BuildConfig::small();
+  Model model(build);
+  NodeModel& node = *model.nodes[0];
+  auto request = [](uint32_t slots, uint32_t opcode, uint32_t seq, std::vector<uint32_t> payload) {
+    return Packet::request(tmb_route_unicast(0, slots), opcode, seq, std::move(payload));
+  };
+  std::vector<uint32_t> config{2u, tmb_march_element(TMB_ORDER_UP, 1, std::vector<uint32_t>{2}.data()),
+                               tmb_march_element(TMB_ORDER_UP, 1, std::vector<uint32_t>{0}.data())};
+  node.execute(request(0, TMB_OP_CONFIG_ALG, 0, config));
+  check(node.operations(0) == 128 && node.operations(3) == 256, "operations of w0, r0 on 64 and 128 words");
+
+  // Idle array, then a run whose last operation is still to be issued
+  Packet response = node.execute(request(1, TMB_OP_STOP, 1, {}));
+  check(response.status() == TMB_ST_STATE_ERROR && response.payload == std::vector<uint32_t>{0x10u, 0u},
+        "STOP of an idle array refused");
+  node.execute(request(1, TMB_OP_START, 2, {0, 0}));
+  response = node.execute(request(1, TMB_OP_STOP, 3, {}));
+  check(response.status() == TMB_ST_OK && response.payload == std::vector<uint32_t>{1u, 1u} &&
+            node.arrays[0]->visible_state() == TMB_ARRAY_STOPPED,
+        "STOP before the last operation acts");
+  response = node.execute(request(1, TMB_OP_RESUME, 4, {}));
+  check(response.status() == TMB_ST_OK && node.arrays[0]->visible_state() == TMB_ARRAY_DONE, "RESUME finishes the run");
+
+  // Last operation issued by the decode clock: refused, no effect
+  response = node.stop(request(1, TMB_OP_STOP, 5, {}), 1u);
+  check(response.status() == TMB_ST_STATE_ERROR && response.payload == std::vector<uint32_t>{0x10u, 0u} &&
+            !node.arrays[0]->timing_stopped && node.arrays[0]->stop_cause == TMB_STOP_NONE,
+        "STOP after the last operation refused without effect");
+
+  // Two slots, one of them finished: refused for both
+  node.arrays[0]->in_flight = false;
+  node.execute(request(9, TMB_OP_START, 6, {0, 0}));
+  response = node.stop(request(9, TMB_OP_STOP, 7, {}), 1u);
+  check(response.status() == TMB_ST_STATE_ERROR && response.payload == std::vector<uint32_t>{0x90u, 0u} &&
+            !node.arrays[0]->timing_stopped && !node.arrays[3]->timing_stopped,
+        "STOP of two slots refused as a whole");
+
+  // A run of pauses alone has no operation to stop before
+  Model paused(build);
+  NodeModel& quiet = *paused.nodes[0];
+  quiet.execute(request(0, TMB_OP_CONFIG_ALG, 0, {1u, TMB_ELEMENT_PAUSE | 100u}));
+  quiet.execute(request(1, TMB_OP_START, 1, {0, 0}));
+  response = quiet.execute(request(1, TMB_OP_STOP, 2, {}));
+  check(quiet.operations(0) == 0 && response.status() == TMB_ST_STATE_ERROR, "STOP of a pause-only run refused");
+}
+
 static void framer_cases() {
   BuildConfig build = BuildConfig::small();
   Model model(build);
@@ -196,6 +243,7 @@ int main() {
   crc_cases();
   bound_cases();
   march_cases();
+  stop_cases();
   framer_cases();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
