@@ -130,6 +130,21 @@ void ModelBridge::make_model() {
   std::copy(std::begin(fuses), std::end(fuses), std::begin(model_->fuse));
   model_->boot();
   watches_.assign(arrays, ArrayWatch{});
+  for (int port = 0; port < 2; port++) {
+    counter_history_[port].clear();
+    note_counters(port, 0);
+  }
+}
+
+void ModelBridge::note_counters(int port, uint64_t key) {
+  const PortCounters& counters = model_->framers[port].counters;
+  CounterState state;
+  state.key = key;
+  state.words = {counters.accepted,   counters.hunt_discards, counters.crc_errors,
+                 counters.header_errors, counters.seq_errors, counters.duplicates,
+                 counters.addr_errors, counters.timeouts,     counters.reset_drops};
+  std::vector<CounterState>& history = counter_history_[port];
+  if (history.empty() || history.back().words != state.words) history.push_back(state);
 }
 
 // RESETS
@@ -171,6 +186,7 @@ void ModelBridge::tap_reset_pin() {
   poll();
   harness.tap().reset_pin();
   model_->tap_reset();
+  note_counters(kTapPort, harness.cycle());
   forget_outstanding(kTapPort);
   seq_[kTapPort] = 0;
 }
@@ -179,6 +195,7 @@ void ModelBridge::tap_reset_tms() {
   poll();
   harness.tap().reset_tms();
   model_->tap_reset();
+  note_counters(kTapPort, harness.cycle());
   forget_outstanding(kTapPort);
   seq_[kTapPort] = 0;
 }
@@ -206,7 +223,9 @@ void ModelBridge::send_words(const std::vector<uint32_t>& words, int port) {
   if (port == kParallel) {
     const uint64_t first = harness.port_in().words_sent() + harness.port_in().pending();
     for (size_t i = 0; i < words.size(); i++) {
+      feed_key_[port] = first + i + 1;
       std::vector<IngressEvent> events = feed(port, words[i], 1);
+      note_counters(port, feed_key_[port]);
       accept_events(port, events);
     }
     harness.port_in().send(words);
@@ -224,13 +243,17 @@ void ModelBridge::send_words(const std::vector<uint32_t>& words, int port) {
     }
     const uint64_t gap = last_word_[port] ? harness.cycle() - last_word_[port] : 1;
     last_word_[port] = harness.cycle();
+    feed_key_[port] = harness.cycle();
     std::vector<IngressEvent> events = feed(port, word, gap);
+    note_counters(port, feed_key_[port]);
     accept_events(port, events);
   }
 }
 
 void ModelBridge::idle(int port, uint64_t cycles) {
   std::vector<IngressEvent> events = model_->framers[port].idle(cycles);
+  feed_key_[port] = port == kParallel ? harness.port_in().words_sent() + harness.port_in().pending() : harness.cycle();
+  note_counters(port, feed_key_[port]);
   accept_events(port, events);
 }
 
@@ -265,6 +288,10 @@ void ModelBridge::accept_events(int port, std::vector<IngressEvent>& events) {
       item.request = event.packet;
       item.request.port = port;
       item.nodes = nodes_of(item.request);
+      if (item.request.opcode() == TMB_OP_READ_COUNTERS) {
+        item.counter_low[port] = feed_key_[port];
+        item.counter_low[1 - port] = port == kParallel ? harness.cycle() : harness.port_in().words_sent();
+      }
       if (item.request.opcode() == TMB_OP_START) {
         for (int node : item.nodes) {
           for (int slot = 0; slot < build_.slots; slot++) {
@@ -363,9 +390,10 @@ void ModelBridge::execute(Outstanding& item) {
     }
   }
 
-  // STOP: the flags it changes, in case the design had already finished
+  // STOP: the flags it changes, in case the design had already finished. READ_STATUS: the stops
+  // accepted before it, as later ones may be executed by the model before its answer arrives
   std::vector<bool> stopped_before;
-  if (opcode == TMB_OP_STOP) {
+  if (opcode == TMB_OP_STOP || opcode == TMB_OP_READ_STATUS) {
     for (int i = 0; i < build_.arrays(); i++) stopped_before.push_back(array(i).timing_stopped);
   }
 
@@ -410,7 +438,7 @@ void ModelBridge::execute(Outstanding& item) {
         break;
     }
   }
-  if (opcode == TMB_OP_STOP) item.stopped_before = stopped_before;
+  if (opcode == TMB_OP_STOP || opcode == TMB_OP_READ_STATUS) item.stopped_before = stopped_before;
   if (opcode == TMB_OP_READ_FAIL && status == TMB_ST_OK) {
     item.fifo_base = array(static_cast<int>(request.dest()) * build_.slots + __builtin_ctz(request.slot_mask())).acknowledged;
   }
@@ -487,8 +515,10 @@ void ModelBridge::compare_status(const Outstanding& item, const Packet& seen) {
   harness.check(seen.payload[0] == want.payload[0],
                 where + " node word " + hex_word(seen.payload[0]) + ", expected " + hex_word(want.payload[0]));
   for (int slot = 0; slot < build_.slots; slot++) {
+    const int index = static_cast<int>(item.request.dest()) * build_.slots + slot;
+    const bool stopped = index < static_cast<int>(item.stopped_before.size()) && item.stopped_before[index];
     compare_slot_status(static_cast<int>(item.request.dest()), slot, &want.payload[1 + 5 * slot],
-                        &seen.payload[1 + 5 * slot], where + " slot " + std::to_string(slot));
+                        &seen.payload[1 + 5 * slot], stopped, where + " slot " + std::to_string(slot));
   }
 }
 
@@ -547,8 +577,41 @@ void ModelBridge::check_stop_point(int index, const uint32_t* seen_words, const 
   }
 }
 
+void ModelBridge::check_failing_prefix(int index, const uint32_t* seen_words, const std::string& where) {
+  // The words are one snapshot, so the failed flag, failing rows and failing columns must be those of
+  // exactly the first failing reads of the model's stream, as many as the snapshot counts
+  const ArrayModel& target = array(index);
+  const uint32_t reads = field(seen_words[2], 0, 16);
+  if (reads == 0xFFFF) return;
+  uint32_t counted = 0;
+  std::set<std::pair<int, int>> rows;
+  Bits columns;
+  uint64_t previous = ~0ull;
+  for (const Record& record : target.stream) {
+    const uint64_t position = op_position(index, record.element, record.op, record.row);
+    if (position != previous) {
+      if (counted == reads) break;
+      counted++;
+      previous = position;
+    }
+    const bool spare_row = target.run.raw_view && record.spare;
+    rows.insert({record.element, spare_row ? -1 - record.row : record.row});
+    columns = columns | record.syndrome;
+  }
+  const uint32_t want_rows = std::min<uint32_t>(static_cast<uint32_t>(rows.size()), 0xFFFF);
+  const uint32_t want_columns = std::min<uint32_t>(static_cast<uint32_t>(columns.popcount()), 0xFFFF);
+  const bool failed = (seen_words[0] >> 3) & 1u;
+  harness.check(counted == reads && failed == (reads != 0) && field(seen_words[2], 16, 16) == want_rows &&
+                    field(seen_words[3], 0, 16) == want_columns,
+                where + " is no snapshot of the model's run: failed " + std::to_string(failed) + ", failing reads " +
+                    std::to_string(reads) + ", rows " + std::to_string(field(seen_words[2], 16, 16)) + ", columns " +
+                    std::to_string(field(seen_words[3], 0, 16)) + ", where the model's first " +
+                    std::to_string(counted) + " failing reads give " + std::to_string(want_rows) + " rows and " +
+                    std::to_string(want_columns) + " columns");
+}
+
 void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, const uint32_t* seen,
-                                      const std::string& where) {
+                                      bool stopped_at_request, const std::string& where) {
   const int index = node * build_.slots + slot;
   ArrayModel& target = array(index);
   ArrayWatch& watch = watches_[index];
@@ -561,9 +624,8 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
   if (!exact) {
     switch (seen_state) {
       case TMB_ARRAY_DONE:
-        // A STOP whose stop point lies past the last operation lets the run end
-        if (!harness.check(target.state == TMB_ARRAY_DONE &&
-                               (!target.timing_stopped || (watch.stop_command && !watch.stop_counted)),
+        // A STOP that acted leaves the array STOPPED, so DONE needs the model's run ended and no STOP
+        if (!harness.check(target.state == TMB_ARRAY_DONE && !stopped_at_request,
                            where + " is DONE where the model's array is in state " +
                                std::to_string(target.visible_state()))) {
           return;
@@ -610,7 +672,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
         break;
       case TMB_ARRAY_WAITING:
       case TMB_ARRAY_RUNNING:
-        harness.check(!target.timing_stopped,
+        harness.check(!stopped_at_request,
                       where + " is in state " + std::to_string(seen_state) + " after its stop was accepted");
         break;
       default:
@@ -631,8 +693,8 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
     bool stop_fields_ok = seen_cause == want_cause && field(seen[0], 16, 4) == want_point[0] &&
                           field(seen[0], 20, 3) == want_point[1] && field(seen[1], 0, 12) == want_point[2];
     if (!stop_fields_ok && seen_state == TMB_ARRAY_DONE && seen_point_zero) {
-      // A stop whose point lies past the last operation ends the run and keeps its cause: the model's
-      // own such stop, a stop on fail decided at compare for one of the last reads, or a STOP command
+      // A fail or breakpoint stop whose point lies past the last operation ends the run and keeps its
+      // cause: the model's own such stop, or a stop on fail decided at compare for one of the last reads
       const bool model_final = field(want[0], 8, 3) != 0 && field(want[0], 16, 7) == 0 && field(want[1], 0, 12) == 0;
       bool late_fail = false;
       if (target.run.stop_on_fail) {
@@ -642,8 +704,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
         }
       }
       stop_fields_ok = (model_final && seen_cause == field(want[0], 8, 3)) ||
-                       (late_fail && seen_cause == TMB_STOP_FAIL) ||
-                       (watch.stop_command && seen_cause == TMB_STOP_COMMAND);
+                       (late_fail && seen_cause == TMB_STOP_FAIL);
     }
     harness.check(stop_fields_ok,
                   where + " in state " + std::to_string(seen_state) + " reports stop cause " +
@@ -710,6 +771,11 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
                 where + " counters above the model's whole run: " + hex_word(seen[1]) + " " + hex_word(seen[2]) + " " +
                     hex_word(seen[3]) + " against " + hex_word(want[1]) + " " + hex_word(want[2]) + " " +
                     hex_word(want[3]));
+
+  harness.check(seen_state != TMB_ARRAY_WAITING || (seen[2] == 0 && field(seen[3], 0, 16) == 0),
+                where + " is WAITING with failing reads, rows or columns counted: " + hex_word(seen[2]) + " " +
+                    hex_word(seen[3]));
+  check_failing_prefix(index, seen, where);
 
   if (seen_state == TMB_ARRAY_STOPPED && target.timing_stopped) {
     bool cause_ok = false;
@@ -839,13 +905,37 @@ void ModelBridge::compare_counters(const Outstanding& item, const Packet& seen) 
     return;
   }
   if (!check_header(want, seen, true)) return;
+
+  // All words come from one clock between the request's acceptance and its answer, so each port's
+  // nine counters must equal one state of that port in the model over that span
   static const char* names[] = {"accepted",   "hunt_discards", "crc_errors", "header_errors", "seq_errors",
                                 "duplicates", "addr_errors",   "timeouts",   "reset_drops"};
-  for (int i = 0; i < 18; i++) {
-    harness.check(seen.payload[i] == want.payload[i],
-                  std::string(i < 9 ? "parallel " : "TAP ") + names[i % 9] + " is " + std::to_string(seen.payload[i]) +
-                      ", expected " + std::to_string(want.payload[i]));
+  for (int port = 0; port < 2; port++) {
+    const std::vector<CounterState>& history = counter_history_[port];
+    const uint64_t low = item.counter_low[port];
+    const uint64_t high = port == kParallel ? harness.port_in().words_sent() : harness.cycle();
+    std::array<uint32_t, 9> got{};
+    std::copy(seen.payload.begin() + 9 * port, seen.payload.begin() + 9 * port + 9, got.begin());
+    size_t first = 0;
+    for (size_t i = 0; i < history.size() && history[i].key <= low; i++) first = i;
+    bool found = false;
+    size_t last = first;
+    for (size_t i = first; i < history.size() && (i == first || history[i].key <= high); i++) {
+      found = found || history[i].words == got;
+      last = i;
+    }
+    if (found) continue;
+    std::string text = std::string(port ? "TAP" : "parallel") + " counters of READ_COUNTERS match no state of the model between its acceptance and its answer:";
+    for (int i = 0; i < 9; i++) {
+      text += std::string(" ") + names[i] + " " + std::to_string(got[i]);
+      if (history.empty()) continue;
+      text += " (" + std::to_string(history[first].words[i]);
+      if (last != first) text += " to " + std::to_string(history[last].words[i]);
+      text += ")";
+    }
+    harness.check(false, text);
   }
+
   // Responses dropped for a stale epoch are counted when they reach the egress, which timing decides
   for (int port = 0; port < 2; port++) {
     const uint64_t low = want.payload[18 + port];
@@ -859,15 +949,18 @@ void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
   const Packet& want = item.prediction;
   const std::string where = "response to " + item.request.describe();
   if (!item.request.broadcast() && want.status() == TMB_ST_OK && seen.status() == TMB_ST_STATE_ERROR) {
-    // The design may have finished every masked array before the STOP reached it
+    // The design refuses a STOP decoded once the last operation of a masked array has issued, and one
+    // that meets an array already stopping by a fail or a data breakpoint
     const int node = static_cast<int>(item.request.dest());
-    bool may_have_finished = true;
+    uint32_t last_issued = 0;
+    bool stopping = false;
     for (int slot = 0; slot < build_.slots; slot++) {
       if (!(item.request.slot_mask() & (1u << slot))) continue;
       const ArrayModel& target = array(node * build_.slots + slot);
-      may_have_finished = may_have_finished && target.state == TMB_ARRAY_DONE;
+      if (target.state == TMB_ARRAY_DONE) last_issued |= 1u << slot;
+      stopping = stopping || target.timing_stop_possible;
     }
-    if (may_have_finished) {
+    if (last_issued || stopping) {
       for (int slot = 0; slot < build_.slots; slot++) {
         if (!(item.request.slot_mask() & (1u << slot))) continue;
         const int index = node * build_.slots + slot;
@@ -876,9 +969,10 @@ void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
       }
       Packet refused = Packet::response(want.route, item.request.opcode(), item.request.seq(), TMB_ST_STATE_ERROR,
                                         {item.request.slot_mask() << 4, 0u});
+      if (last_issued) refused = model_->nodes[node]->stop(item.request, last_issued);
       refused.port = item.port;
       item.prediction = refused;
-      same(refused, seen, where + " (refused because the run had ended)");
+      same(refused, seen, where + (last_issued ? " (refused at the end of the run)" : " (refused while stopping)"));
       return;
     }
   }

@@ -1,6 +1,7 @@
 #ifndef TMB_MODEL_BRIDGE_H
 #define TMB_MODEL_BRIDGE_H
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -74,8 +75,16 @@ struct Outstanding {
   std::set<int> nodes;        // nodes it acts on (every node for a root command)
   uint64_t queued = 0;
   std::map<int, std::pair<SramModel, SramModel>> snapshots;  // START: array contents when queued
-  std::vector<bool> stopped_before;  // STOP: the model's timing stops before it
+  std::vector<bool> stopped_before;  // STOP, READ_STATUS: the model's timing stops before it
   size_t fifo_base = 0;              // READ_FAIL: stream position of its first record
+  uint64_t counter_low[2] = {0, 0};  // READ_COUNTERS: history keys of each port when it was accepted
+};
+
+// A port's nine counters in the model after a word, keyed by the parallel port's word count or by the
+// cycle of a TAP word
+struct CounterState {
+  uint64_t key = 0;
+  std::array<uint32_t, 9> words{};
 };
 
 struct Received {
@@ -163,7 +172,7 @@ class ModelBridge {
   void compare(const Outstanding& item, const Packet& seen);
   void compare_status(const Outstanding& item, const Packet& seen);
   void compare_slot_status(int node, int slot, const uint32_t* model_words, const uint32_t* seen_words,
-                           const std::string& where);
+                           bool stopped_at_request, const std::string& where);
   void compare_read_fail(const Outstanding& item, const Packet& seen);
   void compare_power(const Outstanding& item, const Packet& seen);
   void compare_counters(const Outstanding& item, const Packet& seen);
@@ -171,6 +180,8 @@ class ModelBridge {
   void compare_stop(Outstanding& item, const Packet& seen);
   void compare_read_ra(const Outstanding& item, const Packet& seen);
   bool check_header(const Packet& expected, const Packet& seen, bool length_too);
+  void check_failing_prefix(int index, const uint32_t* seen_words, const std::string& where);
+  void note_counters(int port, uint64_t key);
   bool same(const Packet& expected, const Packet& seen, const std::string& what);
   void check_stop_point(int index, const uint32_t* seen_words, const std::string& where);
   std::set<int> nodes_of(const Packet& request) const;
@@ -183,6 +194,8 @@ class ModelBridge {
   std::vector<SramMemory*> main_memory_;
   std::vector<SramMemory*> spare_memory_;
   std::deque<Outstanding> outstanding_[2];
+  std::vector<CounterState> counter_history_[2];
+  uint64_t feed_key_[2] = {0, 0};
   std::map<std::pair<uint32_t, uint8_t>, std::deque<Received>> received_[2];
   uint8_t seq_[2] = {0, 0};
   uint64_t last_word_[2] = {0, 0};   // cycle of the previous word, for the idle gap
