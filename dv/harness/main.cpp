@@ -1,5 +1,7 @@
 #include <fcntl.h>
 #include <signal.h>
+#include <sys/file.h>
+#include <sys/resource.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -38,6 +40,7 @@ struct Outcome {
   uint64_t cycles = 0;
   std::string reason;
   double seconds = 0;
+  double cpu_seconds = 0;
 };
 
 void usage() {
@@ -49,6 +52,7 @@ void usage() {
       "  --build NAME       this binary's build, which selects list lines that name one\n"
       "  --seed N           seed of tests named without one (default 1)\n"
       "  --jobs N           tests run at once, each with its output in the log folder (default 1)\n"
+      "  --job-tokens DIR   share the N places with every runner given the same folder\n"
       "  --log-dir DIR      folder for per-test logs (default .)\n"
       "  --openocd-dir DIR  OpenOCD configuration folder (default dv/openocd)\n"
       "  --timeout SECONDS  wall-clock limit per test (default 900)\n"
@@ -136,21 +140,22 @@ void report(const Selection& selection, const Outcome& outcome, const Known& kno
   const unsigned long long cycles = outcome.cycles;
   if (listed == known.reasons.end()) {
     if (outcome.passed) {
-      std::printf("PASS %s seed=%llu cycles=%llu wall=%.1fs\n", selection.name.c_str(), seed, cycles, outcome.seconds);
+      std::printf("PASS %s seed=%llu cycles=%llu wall=%.1fs cpu=%.1fs\n", selection.name.c_str(), seed, cycles,
+                  outcome.seconds, outcome.cpu_seconds);
       tally.passed++;
     } else {
-      std::printf("FAIL %s seed=%llu cycles=%llu wall=%.1fs: %s\n", selection.name.c_str(), seed, cycles, outcome.seconds,
-                  outcome.reason.c_str());
+      std::printf("FAIL %s seed=%llu cycles=%llu wall=%.1fs cpu=%.1fs: %s\n", selection.name.c_str(), seed, cycles,
+                  outcome.seconds, outcome.cpu_seconds, outcome.reason.c_str());
       tally.failed++;
     }
   } else if (outcome.passed) {
-    std::printf("XPASS %s seed=%llu cycles=%llu wall=%.1fs: listed as known failing (%s)\n", selection.name.c_str(),
-                seed, cycles, outcome.seconds, listed->second.c_str());
+    std::printf("XPASS %s seed=%llu cycles=%llu wall=%.1fs cpu=%.1fs: listed as known failing (%s)\n",
+                selection.name.c_str(), seed, cycles, outcome.seconds, outcome.cpu_seconds, listed->second.c_str());
     tally.passed++;
     tally.known_passed++;
   } else {
-    std::printf("XFAIL %s seed=%llu cycles=%llu wall=%.1fs: %s [known: %s]\n", selection.name.c_str(), seed, cycles,
-                outcome.seconds, outcome.reason.c_str(), listed->second.c_str());
+    std::printf("XFAIL %s seed=%llu cycles=%llu wall=%.1fs cpu=%.1fs: %s [known: %s]\n", selection.name.c_str(), seed,
+                cycles, outcome.seconds, outcome.cpu_seconds, outcome.reason.c_str(), listed->second.c_str());
     tally.known_failed++;
   }
   std::fflush(stdout);
@@ -207,7 +212,7 @@ Child start_child(const tmb::TestCase& test, const Selection& selection, const t
   return child;
 }
 
-Outcome finish_child(Child& child, int status, bool killed, double timeout_seconds) {
+Outcome finish_child(Child& child, int status, const rusage& usage, bool killed, double timeout_seconds) {
   std::string text;
   char buffer[512];
   ssize_t count;
@@ -231,24 +236,48 @@ Outcome finish_child(Child& child, int status, bool killed, double timeout_secon
   }
   if (!outcome.passed && !child.log.empty()) outcome.reason += " (log " + child.log + ")";
   outcome.seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - child.started).count();
+  outcome.cpu_seconds = static_cast<double>(usage.ru_utime.tv_sec + usage.ru_stime.tv_sec) +
+                        static_cast<double>(usage.ru_utime.tv_usec + usage.ru_stime.tv_usec) / 1e6;
   return outcome;
 }
 
+// JOB TOKENS
+// Runners of both builds started together share their places through locked files, so neither build
+// leaves cores idle while the other still has tests waiting. A child holds its token until it exits.
+int take_token(const std::string& folder, int jobs) {
+  for (int index = 0; index < jobs; index++) {
+    const std::string path = folder + "/token-" + std::to_string(index);
+    const int file = open(path.c_str(), O_RDWR | O_CREAT | O_CLOEXEC, 0644);
+    if (file < 0) continue;
+    if (flock(file, LOCK_EX | LOCK_NB) == 0) return file;
+    close(file);
+  }
+  return -1;
+}
+
 void run_children(const std::vector<Selection>& selections, const tmb::HarnessOptions& options,
-                  double timeout_seconds, int jobs, const Known& known, Tally& tally) {
+                  double timeout_seconds, int jobs, const std::string& token_folder, const Known& known,
+                  Tally& tally) {
   std::deque<Selection> queue(selections.begin(), selections.end());
   std::vector<Child> running;
   const bool to_log = jobs > 1;
   while (!queue.empty() || !running.empty()) {
     while (!queue.empty() && static_cast<int>(running.size()) < jobs) {
+      int token = -1;
+      if (!token_folder.empty()) {
+        token = take_token(token_folder, jobs);
+        if (token < 0) break;
+      }
       const Selection selection = queue.front();
       queue.pop_front();
       const tmb::TestCase* test = find_test(selection.name);
       if (!test) {
+        if (token >= 0) close(token);
         report(selection, Outcome{false, 0, "no such test"}, known, tally);
         continue;
       }
       Child child = start_child(*test, selection, options, timeout_seconds, to_log);
+      if (token >= 0) close(token);
       if (child.pid < 0) {
         report(selection, Outcome{false, 0, "fork failed"}, known, tally);
         continue;
@@ -259,17 +288,18 @@ void run_children(const std::vector<Selection>& selections, const tmb::HarnessOp
     for (size_t index = 0; index < running.size();) {
       Child& child = running[index];
       int status = 0;
-      const pid_t done = waitpid(child.pid, &status, WNOHANG);
+      rusage usage{};
+      const pid_t done = wait4(child.pid, &status, WNOHANG, &usage);
       bool killed = false;
       if (done != child.pid && std::chrono::steady_clock::now() > child.deadline) {
         kill(child.pid, SIGKILL);
-        waitpid(child.pid, &status, 0);
+        wait4(child.pid, &status, 0, &usage);
         killed = true;
       } else if (done != child.pid) {
         index++;
         continue;
       }
-      report(child.selection, finish_child(child, status, killed, timeout_seconds), known, tally);
+      report(child.selection, finish_child(child, status, usage, killed, timeout_seconds), known, tally);
       running.erase(running.begin() + static_cast<long>(index));
       progress = true;
     }
@@ -286,6 +316,7 @@ int main(int argc, char** argv) {
   double timeout_seconds = 900;
   bool fork_tests = true;
   int jobs = 1;
+  std::string token_folder;
   std::vector<std::string> names;
   std::vector<std::string> suites;
   std::vector<std::string> known_files;
@@ -312,6 +343,8 @@ int main(int argc, char** argv) {
       default_seed = std::stoull(value());
     } else if (argument == "--jobs") {
       jobs = std::max(1, std::stoi(value()));
+    } else if (argument == "--job-tokens") {
+      token_folder = value();
     } else if (argument == "--log-dir") {
       options.log_dir = value();
     } else if (argument == "--openocd-dir") {
@@ -381,7 +414,7 @@ int main(int argc, char** argv) {
   }
 
   if (fork_tests) {
-    run_children(selections, options, timeout_seconds, jobs, known, tally);
+    run_children(selections, options, timeout_seconds, jobs, token_folder, known, tally);
   } else {
     for (const Selection& selection : selections) {
       const tmb::TestCase* test = find_test(selection.name);

@@ -31,20 +31,27 @@ $(TOP_BUILD)/sram_model_test: dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp d
 	mkdir -p $(TOP_BUILD)
 	$(CXX) -std=c++17 -O2 -Wall -o $@ dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp
 
-# Runs a list on both builds, then sums the counts. Tests in the known-failure list are reported as
-# XFAIL or XPASS and do not fail the target.
+# Runs a list on both builds at once. The two runners share TOP_JOBS places through job tokens, so
+# the longer build's tests fill the cores that the shorter one leaves. Tests in the known-failure list
+# are reported as XFAIL or XPASS and do not fail the target.
 define top_suite
-	@passed=0; failed=0; known=0; surprise=0; status=0; \
+	@passed=0; failed=0; known=0; surprise=0; status=0; pids=""; \
+	rm -rf $(TOP_BUILD)/tokens-$(1); mkdir -p $(TOP_BUILD)/tokens-$(1); \
 	for run in $(2) large small; do \
 	  log=$(TOP_BUILD)/$(1)-$$run.log; \
 	  if [ $$run = model ]; then \
-	    $(TOP_BUILD)/sram_model_test >$$log 2>&1 || status=1; \
+	    $(TOP_BUILD)/sram_model_test >$$log 2>&1 & \
 	  else \
 	    mkdir -p $(TOP_BUILD)/$$run/logs; \
 	    $(TOP_BUILD)/$$run/Vtmb_harness_top --build $$run --suite $(3) --known $(TOP_KNOWN) --jobs $(TOP_JOBS) \
-	      --timeout $(TOP_TIMEOUT) --log-dir $(TOP_BUILD)/$$run/logs \
-	      --openocd-dir $(CURDIR)/dv/openocd >$$log 2>&1 || status=1; \
+	      --job-tokens $(TOP_BUILD)/tokens-$(1) --timeout $(TOP_TIMEOUT) --log-dir $(TOP_BUILD)/$$run/logs \
+	      --openocd-dir $(CURDIR)/dv/openocd >$$log 2>&1 & \
 	  fi; \
+	  pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for run in $(2) large small; do \
+	  log=$(TOP_BUILD)/$(1)-$$run.log; \
 	  grep -E '^(PASS|FAIL|XPASS|XFAIL) ' $$log | sed "s/^/$$run: /"; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  if [ -z "$$line" ]; then \

@@ -213,7 +213,7 @@ TMB_TEST(packet_errors, 20000000) {
     const uint32_t tap_limit = 40000;
     const uint32_t enable = TMB_IDLE_COMMAND_ENABLE | TMB_IDLE_SCAN_ENABLE;
     session.ok(to_root(), TMB_OP_SET_IDLE, {enable | parallel_limit, enable | tap_limit}, port);
-    const uint64_t wait = port == kParallel ? 4 * parallel_limit : tap_limit + 20000;
+    const uint64_t wait = port == kParallel ? 4 * parallel_limit : tap_limit + 2000;
     for (size_t cut : {size_t{3}, size_t{2}}) {
       words = repair_words(to_node(0, slot3), repair_bad);
       words.resize(cut);
