@@ -307,16 +307,21 @@ TMB_TEST(stop_at_end_sweep, 12000000) {
                   "a refused STOP of both slots left slot 3 in state " + std::to_string(arrival.state.at(node * 4 + 3)));
   }
 
-  // A fail on the last read with stop on fail: its stop lies past the end and keeps cause 1
-  session.clear(node, 0xF);
-  inject(harness, node, 0, false, "SA1 " + cell(depth0 - 1, 4));
+  // A fail on the last read with stop on fail, on an array of another node with no other fault: its
+  // stop lies past the end and keeps cause 1. The grant path differs by node, so the boundary is
+  // searched again.
+  const int other = (node + 1) % session.nodes();
+  inject(harness, other, 0, false, "SA1 " + cell(depth0 - 1, 4));
+  session.configure(to_node(other), plain);
   const uint32_t stop_on_fail = start_flags(false, false, true, TMB_BG_SOLID);
-  StopSweep fail_sweep(session, node, 1u << 0, plain, stop_on_fail);
-  const std::vector<Arrival> fail_list = fail_sweep.sweep(edge > 3 ? edge - 3 : 0, edge + 2, node * 4, TMB_STOP_FAIL);
+  StopSweep fail_sweep(session, other, 1u << 0, plain, stop_on_fail);
+  const uint64_t fail_edge = fail_sweep.boundary(0, late);
+  const std::vector<Arrival> fail_list =
+      fail_sweep.sweep(fail_edge > 3 ? fail_edge - 3 : 0, fail_edge + 2, other * 4, TMB_STOP_FAIL);
   for (const Arrival& arrival : fail_list) {
-    harness.check(arrival.final_cause.at(node * 4) == TMB_STOP_FAIL,
+    harness.check(arrival.final_cause.at(other * 4) == TMB_STOP_FAIL,
                   "STOP at offset " + std::to_string(arrival.offset) + " with a fail on the last read: cause " +
-                      std::to_string(arrival.final_cause.at(node * 4)) + " at DONE, expected the fail");
+                      std::to_string(arrival.final_cause.at(other * 4)) + " at DONE, expected the fail");
   }
   session.finish();
 }
