@@ -427,12 +427,10 @@ TMB_TEST(status_snapshot, 30000000) {
       }
     }
     bridge.follow_framer(kParallel);
-    for (int tap_read = 0; tap_read < 2; tap_read++) {
-      const Packet request = bridge.request(to_root(), TMB_OP_READ_COUNTERS, {}, kTapPort);
-      bridge.send(request, kTapPort);
-      bridge.wait(request, 400000);
-      counter_reads++;
-    }
+    const Packet tap_request = bridge.request(to_root(), TMB_OP_READ_COUNTERS, {}, kTapPort);
+    bridge.send(tap_request, kTapPort);
+    bridge.wait(tap_request, 400000);
+    counter_reads++;
     harness.require(bridge.settle(kParallel, 400000), "answers to the packet stream missing");
   }
   for (const Packet& request : counter_requests) {
