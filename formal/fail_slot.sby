@@ -10,7 +10,7 @@ bounded: depth 12
 reach: mode cover
 reach: depth 12
 timeout 300
-check: timeout 900
+check: timeout 300
 
 [engines]
 check: abc pdr

@@ -1,30 +1,70 @@
 # PROOFS
-# Each entry is a proof file and task. sby exits non-zero on a failed, undecided or timed-out
-# proof, and every proof is run before the target reports.
+# CI proofs run in parallel and together stay within the CI budget. Long proofs need more time than
+# that and run only through formal-long. Each proof writes a result line, and a proof that fails,
+# reaches its time limit or ends undecided fails the target.
 SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
+FORMAL_JOBS ?= 4
+
 FORMAL_PROOFS := \
-	power_sched:budget \
-	power_sched:grants \
-	power_sched:wait \
 	fifo:fifo \
 	fifo:fail_fifo \
+	fail_slot:check \
+	fail_slot:bounded \
+	fail_slot:reach \
+	framer:check \
+	framer:reach \
+	merge:check \
+	merge:reach \
+	power_sched:grants
+
+FORMAL_LONG_PROOFS := \
+	framer:deep \
+	merge:deep \
+	power_sched:budget \
+	power_sched:wait \
 	async_fifo:order \
 	async_fifo:bounded \
 	async_fifo:reach
 
-FORMAL_TARGETS := $(addprefix formal-,$(subst :,.,$(FORMAL_PROOFS)))
+formal_targets = $(addprefix formal-,$(subst :,.,$(1)))
+FORMAL_TARGETS := $(call formal_targets,$(FORMAL_PROOFS))
+FORMAL_LONG_TARGETS := $(call formal_targets,$(FORMAL_LONG_PROOFS))
 
-.PHONY: formal $(FORMAL_TARGETS)
+.PHONY: formal formal-long $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS)
+
+# Summary of one list of proofs from their result lines; a missing line counts as a failure
+define formal_summary
+	@failed=0; \
+	for proof in $(subst :,.,$(1)); do \
+	  result=$(FORMAL_BUILD)/$$(echo $$proof | tr . _).result; \
+	  if [ -f $$result ]; then cat $$result; else echo "$$proof FAIL no result"; fi; \
+	  grep -qs ' pass ' $$result || failed=$$((failed + 1)); \
+	done; \
+	echo "formal: $$failed of $(words $(1)) proofs failed or undecided"; \
+	test $$failed -eq 0
+endef
 
 formal:
-	@failed=0; \
-	for target in $(FORMAL_TARGETS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$target || failed=$$((failed + 1)); \
-	done; \
-	echo "formal: $$failed of $(words $(FORMAL_TARGETS)) proofs failed or undecided"; \
-	test $$failed -eq 0
-
-$(FORMAL_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	$(SBY) -f -d $(FORMAL_BUILD)/$(subst .,_,$*) formal/$(firstword $(subst ., ,$*)).sby $(word 2,$(subst ., ,$*))
+	@rm -f $(FORMAL_BUILD)/*.result
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_TARGETS)
+	$(call formal_summary,$(FORMAL_PROOFS))
+
+formal-long:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/*.result
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_LONG_TARGETS)
+	$(call formal_summary,$(FORMAL_LONG_PROOFS))
+
+# Yosys's abc can hang on a long TMPDIR, so the proofs run with a short one
+$(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@name=$(subst .,_,$*); start=$$(date +%s); \
+	if TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$$name formal/$(firstword $(subst ., ,$*)).sby \
+	    $(word 2,$(subst ., ,$*)) > $(FORMAL_BUILD)/$$name.log 2>&1; then \
+	  status=pass; else status=FAIL; fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	detail=$$(grep -h -o -E 'DONE \([A-Z]+, rc=[0-9]+\)' $(FORMAL_BUILD)/$$name.log | tail -1); \
+	echo "$* $$status $$seconds s $$detail" | tee $(FORMAL_BUILD)/$$name.result; \
+	test $$status = pass
