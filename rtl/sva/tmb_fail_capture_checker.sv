@@ -160,6 +160,15 @@ module tmb_fail_capture_checker
       (main_record || spare_record) && fail_reads != COUNTER_MAX |=> fail_reads != '0)
   else $error("fail capture: fail not counted");
 
+
+  // FORMAL PROOF PROPERTIES
+  // Reads in diagnosis mode are issued only against free slots, so no record is ever dropped
+  assert property (@(posedge clk) disable iff (rst || clear) diagnosis |-> lost == 2'd0)
+  else $error("fail capture: record dropped in diagnosis mode");
+
+  assert property (@(posedge clk) disable iff (rst || clear)
+      diagnosis && (reserve != 2'd0) |-> 4'(reserve) <= free_slots)
+  else $error("fail capture: read issued in diagnosis mode without a free slot");
 endmodule
 
 bind tmb_fail_slot tmb_fail_capture_checker #(

@@ -159,6 +159,10 @@ module tmb_merge_checker
   cover property (@(posedge clk) disable iff (rst) &entry_valid);
   cover property (@(posedge clk) disable iff (rst) ring_answered && alloc_valid && alloc_ready);
 
+
+  // FORMAL PROOF PROPERTIES
+  assert property (@(posedge clk) disable iff (rst) alloc_valid && alloc_ready |-> !(&entry_valid))
+  else $error("tmb_merge: allocation into a full table");
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
