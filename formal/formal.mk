@@ -16,11 +16,14 @@ FORMAL_PROOFS := \
 	framer:reach \
 	merge:check \
 	merge:reach \
-	power_sched:grants
+	power_sched:grants \
+	ring_router:credits \
+	ring_router:reach
 
 FORMAL_LONG_PROOFS := \
 	framer:deep \
 	merge:deep \
+	ring_router:full \
 	power_sched:budget \
 	power_sched:wait \
 	async_fifo:order \
