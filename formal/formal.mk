@@ -15,7 +15,6 @@ FORMAL_PROOFS := \
 	framer:check \
 	framer:reach \
 	merge:check \
-	merge:reach \
 	power_sched:grants \
 	ring_router:credits \
 	ring_router:reach
@@ -23,6 +22,7 @@ FORMAL_PROOFS := \
 FORMAL_LONG_PROOFS := \
 	framer:deep \
 	merge:deep \
+	merge:reach \
 	ring_router:full \
 	power_sched:budget \
 	power_sched:wait \

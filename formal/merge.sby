@@ -1,16 +1,22 @@
 [tasks]
 check
+deep
 reach
 
 [options]
 check: mode bmc
 check: depth 12
 reach: mode cover
-reach: depth 12
+deep: mode bmc
+deep: depth 18
+reach: depth 18
 timeout 300
+reach: timeout 1800
+deep: timeout 1800
 
 [engines]
 check: abc bmc3
+deep: abc bmc3
 reach: smtbmc yices
 
 [script]
