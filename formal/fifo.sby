@@ -3,7 +3,7 @@ fifo
 fail_fifo
 
 [options]
-timeout 900
+timeout 300
 mode prove
 
 [engines]

@@ -5,6 +5,7 @@ wait
 
 [options]
 timeout 900
+grants: timeout 300
 budget: mode prove
 grants: mode prove
 wait: mode bmc

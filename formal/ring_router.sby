@@ -10,6 +10,7 @@ full: mode prove
 reach: mode cover
 reach: depth 16
 timeout 300
+full: timeout 900
 
 [engines]
 credits: abc bmc3
