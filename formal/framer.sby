@@ -1,16 +1,21 @@
 [tasks]
 check
+deep
 reach
 
 [options]
 check: mode bmc
 check: depth 10
 reach: mode cover
-reach: depth 10
+deep: mode bmc
+deep: depth 13
+reach: depth 13
 timeout 300
+deep: timeout 1800
 
 [engines]
 check: abc bmc3
+deep: abc bmc3
 reach: smtbmc yices
 
 [script]
