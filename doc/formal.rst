@@ -240,9 +240,8 @@ The async FIFO proofs were not rerun on this revision, and their line gives the 
      - passed to depth 16
      - 7 s
    * - ``ring_router:full``
-     - undecided, stopped at its earlier limit of 300 s with pdr at frame 25, not yet run with
-       the 900 s limit
-     - 300 s
+     - undecided, stopped at its limit of 900 s
+     - 900 s
    * - ``ring_router:reach``
      - both covers reached, at steps 6 and 7
      - 2 s
@@ -288,7 +287,8 @@ outcome, so that change is not kept. Both stay in the long list as failures unti
 The framer and merge proofs did not finish at depths 12 and 14 within 600 s on the loaded machine,
 which is why the CI depths are 10 and 12. Their deeper runs, ``framer:deep`` and ``merge:deep``, are
 undecided, and so is the full router proof, so all three count as failures of ``make formal-long``
-until they decide.
+until they decide. A run of ``framer:deep`` with smtbmc and yices to depth 12 did not finish step 11
+within 10 minutes either, so the engine is not changed.
 
 Limits
 ------
