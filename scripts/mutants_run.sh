@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 build=${BUILD:-$PWD/build}/mutants
-units=${MUTANT_UNITS:-ingress fabric array tap root node fail common}
+units=${MUTANT_UNITS:-ingress fabric array tap root node fail common ra repair scan}
 jobs=${MUTANT_JOBS:-4}
 top_jobs=${MUTANT_TOP_JOBS:-2}
 only=("$@")
@@ -18,6 +18,9 @@ declare -A quick=(
   [slice]=""
   [tap]=""
   [root]=""
+  [ra]="RA_ARGS=+maps=2000"
+  [repair]=""
+  [scan]=""
   [top-small]=""
 )
 

@@ -12,11 +12,16 @@ $(RA_OUT)/sim/Vtb_ra: $(RA_DEPS)
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(RA_FILES) $(abspath dv/tb/ra/tb_ra.cpp) \
 	  --top-module tb_ra -Mdir $(@D) -o Vtb_ra > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-.PHONY: test-ra
+.PHONY: build-ra test-ra
+
+# Extra arguments of the bench, such as +maps=N for a shorter run
+RA_ARGS ?=
+
+build-ra: $(RA_OUT)/sim/Vtb_ra
 
 test-ra: $(RA_OUT)/sim/Vtb_ra
 	@log=$(RA_OUT)/test.log; \
-	$(RA_OUT)/sim/Vtb_ra > $$log 2>&1; status=$$?; \
+	$(RA_OUT)/sim/Vtb_ra $(RA_ARGS) > $$log 2>&1; status=$$?; \
 	grep -E '^(FAIL|ERROR|REPAIR RATE|repairable|open)|%Error|%Fatal' $$log; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	if [ -z "$$line" ]; then \

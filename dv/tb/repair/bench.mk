@@ -33,7 +33,9 @@ $(REPAIR_OUT)/cov/%/Vtb_repair: $(REPAIR_DEPS)
 	  $(call REPAIR_FILES,$*) --top-module tb_repair -Mdir $(@D) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
-.PHONY: test-repair cov-repair
+.PHONY: build-repair test-repair cov-repair
+
+build-repair: $(REPAIR_OUT)/sim/small/Vtb_repair $(REPAIR_OUT)/sim/large/Vtb_repair
 
 test-repair: $(REPAIR_OUT)/sim/small/Vtb_repair $(REPAIR_OUT)/sim/large/Vtb_repair
 	$(call repair_run,$(REPAIR_OUT)/sim,)

@@ -39,7 +39,9 @@ $(SCAN_OUT)/cov/%/Vtb_scan: $(SCAN_DEPS)
 	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
 	  $(call SCAN_FILES,$*) --top-module tb_scan -Mdir $(@D)
 
-.PHONY: test-scan cov-scan
+.PHONY: build-scan test-scan cov-scan
+
+build-scan: $(SCAN_OUT)/sim/small/Vtb_scan $(SCAN_OUT)/sim/large/Vtb_scan
 
 test-scan: $(SCAN_OUT)/sim/small/Vtb_scan $(SCAN_OUT)/sim/large/Vtb_scan
 	$(call scan_run,$(SCAN_OUT)/sim,)
