@@ -164,6 +164,8 @@ uint32_t TapDriver::read_idcode() {
 }
 
 uint32_t TapDriver::read_status() {
+  // The snapshot moves only while TCK runs, so a host that may have stopped TCK idles first
+  idle(8);
   select(kIrStatus);
   return static_cast<uint32_t>(shift_dr(0, 32));
 }
