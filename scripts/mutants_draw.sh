@@ -6,6 +6,8 @@ cd "$(dirname "$0")/.."
 table=dv/mutants/mutants.tsv
 count=${1:-30}
 seed=${MUTANT_SEED:-tetrad-mbist}
+# Folders under rtl/ to draw from, all when empty
+folders=${MUTANT_FOLDERS:-}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -33,6 +35,9 @@ unit_of() {
     rtl/root/*) echo root ;;
     rtl/node/*) echo node ;;
     rtl/fail/*) echo fail ;;
+    rtl/ra/*) echo ra ;;
+    rtl/repair/*) echo repair ;;
+    rtl/scan/*) echo scan ;;
     *) echo common ;;
   esac
 }
@@ -44,12 +49,19 @@ test_of() {
     rtl/array/* | rtl/ram/*) echo slice ;;
     rtl/tap/* | rtl/common/tmb_async_fifo.sv | rtl/common/tmb_sync.sv) echo tap ;;
     rtl/root/tmb_power_sched.sv | rtl/root/tmb_root_ctrl.sv) echo root ;;
+    rtl/ra/*) echo ra ;;
+    rtl/repair/*) echo repair ;;
+    rtl/scan/*) echo scan ;;
     *) echo top-small ;;
   esac
 }
 
 # Candidate lines: logic statements holding an operator, outside declarations and comments
 git ls-files 'rtl/*.sv' | grep -v -E '^rtl/(pkg|if|sva|top)/' | while read -r file; do
+  if [ -n "$folders" ]; then
+    folder=${file#rtl/}
+    [[ " $folders " == *" ${folder%%/*} "* ]] || continue
+  fi
   grep -n -E "( == | != | && | \|\| |1'b[01]|if \(| - 1| \+ 1| < | > )" "$file" |
     grep -v -E '^[0-9]+:\s*(//|logic|input|output|localparam|parameter|assert|typedef|\.)' |
     grep -v -E '\$(error|fatal|display)' |
