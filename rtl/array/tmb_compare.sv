@@ -33,14 +33,33 @@ module tmb_compare
 
   localparam int PHYS_BITS = WIDTH + 2;
 
+  // RUN SETTINGS COPY
+  // The settings only change between runs, so the compare keeps its own copy and the wide muxes
+  // below load this register instead of the sequencer's.
+  logic        view_raw;
+  background_e expect_background;
+  word_t       expect_word;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      view_raw          <= 1'b0;
+      expect_background <= BG_SOLID;
+      expect_word       <= '0;
+    end else begin
+      view_raw          <= raw_view;
+      expect_background <= background;
+      expect_word       <= background_word;
+    end
+  end
+
   // EXPECTED DATA
   logic [PHYS_BITS-1:0] expected;
 
   tmb_background #(
       .BITS(PHYS_BITS)
   ) expected_background (
-      .background(background),
-      .background_word(background_word),
+      .background(expect_background),
+      .background_word(expect_word),
       .row_odd(row[0]),
       .polarity(polarity),
       .pattern(expected)
@@ -61,7 +80,7 @@ module tmb_compare
   logic [    PHYS_BITS-1:0] compare_word;
 
   // The repaired view compares the steered logical bits, the raw view every physical column
-  assign compare_word = raw_view ? main_data : {2'b00, logical_data};
+  assign compare_word = view_raw ? main_data : {2'b00, logical_data};
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -78,11 +97,11 @@ module tmb_compare
       xor_op          <= op;
       xor_bp_pending  <= bp_pending;
       xor_last        <= last;
-      xor_spare_hit   <= spare_hit && !raw_view;
-      xor_spare_valid <= spare_valid && raw_view;
+      xor_spare_hit   <= spare_hit && !view_raw;
+      xor_spare_valid <= spare_valid && view_raw;
       xor_main        <= compare_word ^ expected;
       xor_spare       <= spare_data ^ expected;
-      xor_data        <= raw_view ? main_data[WIDTH-1:0] : logical_data;
+      xor_data        <= view_raw ? main_data[WIDTH-1:0] : logical_data;
     end
   end
 
@@ -91,7 +110,7 @@ module tmb_compare
   logic [PHYS_BITS-1:0] main_syndrome;
   logic [PHYS_BITS-1:0] spare_syndrome;
 
-  assign valid_mask     = raw_view ? '1 : {2'b00, {WIDTH{1'b1}}};
+  assign valid_mask     = view_raw ? '1 : {2'b00, {WIDTH{1'b1}}};
   assign main_syndrome  = xor_main & valid_mask;
   assign spare_syndrome = xor_spare_valid ? xor_spare : '0;
 

@@ -76,40 +76,96 @@ module tmb_mem_wrap
   assign ctrl.repair_active = repair;
   assign chain_out          = chain_register[REPAIR_BITS-1];
 
-  // TEST OPERATION
-  logic  active;
-  logic  raw;
-  logic  test_read;
-  logic  test_write;
-  logic  expect_polarity;
-  addr_t test_row;
-  phys_t test_pattern;
+  // REQUEST REGISTER
+  // The sequencer decides issue late in its cycle, so the operation is registered here and the
+  // CAM, the background and the steering all start from this register.
+  typedef struct packed {
+    logic                     write_polarity;
+    logic                     expect_polarity;
+    addr_t                    row;
+    logic [ELEMENT_BITS-1:0]  element;
+    logic [OP_INDEX_BITS-1:0] op;
+    logic [BREAKPOINTS-1:0]   bp_pending;
+    logic                     last;
+  } request_t;
+
+  logic        active;
+  logic        issue_read;
+  logic        issue_write;
+  logic        request_valid;
+  logic        request_read;
+  logic        request_write;
+  logic        request_raw;  // raw-view operation in the request register
+  request_t    request;
+  background_e background;
+  word_t       background_word;
 
   assign active = test.active;
-  assign raw = test.active && test.raw_view;
-  assign test_row = test.row[ADDR_BITS-1:0];
+  assign issue_read = test.valid && test.kind != OP_KIND_WRITE;
+  assign issue_write = test.valid &&
+      (test.kind == OP_KIND_WRITE || (TWO_PORT && test.kind == OP_KIND_RDW));
 
   // Rows above the address width never come from this array's sequencer
   // verilator lint_off UNUSEDSIGNAL
   logic unused_row;
   assign unused_row = ^test.row;
   // verilator lint_on UNUSEDSIGNAL
-  assign test_read = test.valid && test.kind != OP_KIND_WRITE;
-  assign test_write = test.valid &&
-      (test.kind == OP_KIND_WRITE || (TWO_PORT && test.kind == OP_KIND_RDW));
-  assign expect_polarity = (test.kind == OP_KIND_RDW) ? !test.polarity : test.polarity;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      request_valid <= 1'b0;
+      request_read  <= 1'b0;
+      request_write <= 1'b0;
+      request_raw   <= 1'b0;
+    end else begin
+      request_valid <= test.valid;
+      request_read  <= issue_read;
+      request_write <= issue_write;
+      request_raw   <= test.valid && test.raw_view;
+    end
+  end
+
+  // The fields load every clock, so the late issue decision reaches only the four flags above
+  always_ff @(posedge clk) begin
+    request <= '{
+        write_polarity: test.polarity,
+        expect_polarity: (test.kind == OP_KIND_RDW) ? !test.polarity : test.polarity,
+        row: test.row[ADDR_BITS-1:0],
+        element: test.element,
+        op: test.op,
+        bp_pending: test.bp_pending,
+        last: test.last
+    };
+  end
+
+  // The run settings only change between runs, so this copy settles long before the first
+  // operation and keeps the sequencer's registers off the wide pattern logic.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      background      <= BG_SOLID;
+      background_word <= '0;
+    end else begin
+      background      <= test.background;
+      background_word <= test.background_word;
+    end
+  end
+
+  // WRITE PATTERN
+  phys_t test_pattern;
 
   tmb_background #(
       .BITS(PHYS_BITS)
   ) write_background (
-      .background(test.background),
-      .background_word(test.background_word),
-      .row_odd(test_row[0]),
-      .polarity(test.polarity),
+      .background(background),
+      .background_word(background_word),
+      .row_odd(request.row[0]),
+      .polarity(request.write_polarity),
       .pattern(test_pattern)
   );
 
   // REQUEST SELECT
+  // The registered operation owns the RAM ports. Functional requests are ignored for the whole
+  // time test_active is high.
   logic              read_request;
   logic              read_enable;
   logic              write_request;
@@ -117,11 +173,11 @@ module tmb_mem_wrap
   addr_t             write_addr;
   logic  [WIDTH-1:0] logical_write;
 
-  assign read_request  = active ? test_read : func_read;
-  assign write_request = active ? test_write : func_write;
-  assign read_addr     = active ? test_row : func_read_addr[ADDR_BITS-1:0];
-  assign write_addr    = active ? test_row : func_write_addr[ADDR_BITS-1:0];
-  assign logical_write = active ? test_pattern[WIDTH-1:0] : func_write_data[WIDTH-1:0];
+  assign read_request  = request_valid ? request_read : func_read && !active;
+  assign write_request = request_valid ? request_write : func_write && !active;
+  assign read_addr     = request_valid ? request.row : func_read_addr[ADDR_BITS-1:0];
+  assign write_addr    = request_valid ? request.row : func_write_addr[ADDR_BITS-1:0];
+  assign logical_write = request_valid ? test_pattern[WIDTH-1:0] : func_write_data[WIDTH-1:0];
 
   // A single-port array takes the write when both requests meet
   assign read_enable   = TWO_PORT ? read_request : read_request && !write_request;
@@ -143,7 +199,7 @@ module tmb_mem_wrap
       .read_logical(logical_read)
   );
 
-  assign write_data = raw ? test_pattern : steered_write;
+  assign write_data = request_raw ? test_pattern : steered_write;
 
   // SPARE ROWS
   logic read_hit;
@@ -176,10 +232,10 @@ module tmb_mem_wrap
   );
 
   // The raw view runs spare row j with main row j, the repaired view takes the CAM's choice
-  assign spare_read        = raw ? read_addr[ADDR_BITS-1:1] == '0 : read_hit;
-  assign spare_read_index  = raw ? read_addr[0] : read_index;
-  assign spare_write       = raw ? write_addr[ADDR_BITS-1:1] == '0 : write_hit;
-  assign spare_write_index = raw ? write_addr[0] : write_index;
+  assign spare_read        = request_raw ? read_addr[ADDR_BITS-1:1] == '0 : read_hit;
+  assign spare_read_index  = request_raw ? read_addr[0] : read_index;
+  assign spare_write       = request_raw ? write_addr[ADDR_BITS-1:1] == '0 : write_hit;
+  assign spare_write_index = request_raw ? write_addr[0] : write_index;
 
   // RAMS
   phys_t main_ram_data;
@@ -252,7 +308,7 @@ module tmb_mem_wrap
       spare_select_ram <= 1'b0;
     end else begin
       if (read_enable) begin
-        spare_select_ram <= !raw && read_hit;
+        spare_select_ram <= !request_raw && read_hit;
       end
     end
   end
@@ -307,17 +363,17 @@ module tmb_mem_wrap
   logic [LATENCY:0] stage_valid;
   tag_t             stage_tag   [LATENCY+1];
 
-  assign stage_valid[0] = test.valid;
+  assign stage_valid[0] = request_valid;
   assign stage_tag[0] = '{
-          read: test_read,
-          polarity: expect_polarity,
-          row: test_row,
-          element: test.element,
-          op: test.op,
-          bp_pending: test.bp_pending,
-          last: test.last,
+          read: request_read,
+          polarity: request.expect_polarity,
+          row: request.row,
+          element: request.element,
+          op: request.op,
+          bp_pending: request.bp_pending,
+          last: request.last,
           spare_hit: read_hit,
-          spare_valid: test_row[ADDR_BITS-1:1] == '0
+          spare_valid: request.row[ADDR_BITS-1:1] == '0
       };
 
   for (genvar k = 1; k <= LATENCY; k++) begin : g_stage
@@ -364,6 +420,6 @@ module tmb_mem_wrap
       .cmp(cmp)
   );
 
-  assign test.busy = (|stage_valid[LATENCY:1]) || compare_busy;
+  assign test.busy = (|stage_valid[LATENCY:0]) || compare_busy;
 
 endmodule

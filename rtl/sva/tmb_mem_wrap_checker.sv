@@ -12,6 +12,9 @@ module tmb_mem_wrap_checker
     input logic                         valid,
     input op_kind_e                     kind,
     input logic                         busy,
+    input logic                         request_valid,
+    input logic                         read_request,
+    input logic                         write_request,
     input logic                         cmp_valid,
     input logic                         cmp_spare_hit,
     input logic                         main_fail,
@@ -26,7 +29,7 @@ module tmb_mem_wrap_checker
     input logic                         chain_update
 );
 
-  localparam int RESULT_DELAY = LATENCY + 2;
+  localparam int RESULT_DELAY = LATENCY + 3;  // request register, RAM, two compare stages
 
   function automatic logic [MAX_PHYS_BITS-1:0] low_ones(int count);
     logic [MAX_PHYS_BITS-1:0] mask;
@@ -73,6 +76,20 @@ module tmb_mem_wrap_checker
   assert property (@(posedge clk) disable iff (rst) valid |-> active)
   else $error("tmb_mem_wrap: test operation while not active");
 
+  // REQUEST REGISTER
+  assert property (@(posedge clk) disable iff (rst) valid |=> request_valid)
+  else $error("tmb_mem_wrap: issued operation missing from the request register");
+
+  assert property (@(posedge clk) disable iff (rst) request_valid |-> $past(valid) && active)
+  else $error("tmb_mem_wrap: request register holds an operation that was not issued");
+
+  assert property (@(posedge clk) disable iff (rst)
+      active && !request_valid |-> !read_request && !write_request)
+  else $error("tmb_mem_wrap: functional request reached the RAM while the test is active");
+
+  assert property (@(posedge clk) disable iff (rst) active && $past(active) |-> $stable(raw_view))
+  else $error("tmb_mem_wrap: view changed during a run");
+
   // SYNDROMES
   assert property (@(posedge clk) disable iff (rst)
       cmp_valid |-> main_fail == (|main_syndrome) && spare_fail == (|spare_syndrome))
@@ -113,6 +130,9 @@ bind tmb_mem_wrap tmb_mem_wrap_checker #(
     .valid(test.valid),
     .kind(test.kind),
     .busy(test.busy),
+    .request_valid(request_valid),
+    .read_request(read_request),
+    .write_request(write_request),
     .cmp_valid(cmp.valid),
     .cmp_spare_hit(cmp.spare_hit),
     .main_fail(cmp.main_fail),

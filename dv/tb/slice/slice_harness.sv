@@ -20,6 +20,9 @@ module slice_harness
   localparam int PHYS_BITS = WIDTH + 2;
   localparam int BIG = DEPTH >= 1024;
   localparam int MARCH_C_OPS = 10 * DEPTH;
+
+  // Issue to compare result in the cycle budget: request register, read latency, two compare stages
+  localparam int ISSUE_TO_RESULT = 1 + LATENCY + 2;
   localparam string RAM_SCOPE = TWO_PORT ? "g_two_port" : "g_single_port";
 
   // DESIGN UNDER TEST
@@ -750,16 +753,17 @@ module slice_harness
               last_issue_cycle - first_issue_cycle + 1
               ));
       end
-      if (done_cycle - last_issue_cycle != longint'(LATENCY + 3)) begin
+      if (done_cycle - last_issue_cycle != longint'(ISSUE_TO_RESULT + 1)) begin
         error($sformatf(
               "last issue to DONE %0d cycles, expected %0d",
               done_cycle - last_issue_cycle,
-              LATENCY + 3
+              ISSUE_TO_RESULT + 1
               ));
       end
-      if (ctrl.run_cycles != 32'(reference.op_count + LATENCY + 2)) begin
+      if (ctrl.run_cycles != 32'(reference.op_count + ISSUE_TO_RESULT)) begin
         error($sformatf(
-              "run_cycles %0d, expected %0d", ctrl.run_cycles, reference.op_count + LATENCY + 2));
+              "run_cycles %0d, expected %0d", ctrl.run_cycles, reference.op_count + ISSUE_TO_RESULT
+              ));
       end
       $display("BUDGET depth %0d width %0d latency %0d %0s view: %0s", DEPTH, WIDTH, LATENCY,
                knob_raw ? "raw" : "repaired",
