@@ -291,43 +291,46 @@ module tmb_fail_slot
   end
 
   // RECORD WORDS
+  // The words sit in a table of eight, so the three-bit word index never reads past its end
+  localparam int TABLE_WORDS = 8;
+
+  if (RECORD_WORDS > TABLE_WORDS) begin : g_bad_record
+    $error("tmb_fail_slot: a record has more words than the read table");
+  end
+
   logic [7:0] vector_register;
   logic [7:0] vector_element;
-  logic [SYNDROME_WORDS*WORD_BITS-1:0] syndrome_padded;
+  word_t [SYNDROME_WORDS-1:0] syndrome_words;
+  word_t [TABLE_WORDS-1:0] record_words;
 
   // Inverse register-file mapping: the row splits into register and element bits
   assign vector_register = 8'(({read_entry.row >> PER_LANE_BITS, BANK_BITS'(SLOT_RF_BANK[SLOT])}));
   assign vector_element  = 8'({read_entry.row[PER_LANE_BITS-1:0], LANE_BITS'(NODE_ID)});
-  assign syndrome_padded = (SYNDROME_WORDS * WORD_BITS)'(read_entry.syndrome);
+  assign syndrome_words  = (SYNDROME_WORDS * WORD_BITS)'(read_entry.syndrome);
 
   always_comb begin
-    read_data = '0;
-    case (read_word)
-      3'd0: begin
-        read_data = record_head_t'{
-            slot: SLOT_BITS'(SLOT),
-            element: read_entry.element,
-            op: read_entry.op,
-            spare: read_entry.spare,
-            register_file: read_entry.register_file,
-            reserved: '0,
-            row: read_entry.row
-        };
-      end
-      3'd1: begin
-        if (read_entry.register_file) begin
-          read_data = record_vector_t'{
-              reserved: '0,
-              vreg: vector_register,
-              element: vector_element
-          };
-        end
-      end
-      3'd2, 3'd3, 3'd4, 3'd5, 3'd6: begin
-        read_data = syndrome_padded[(32'(read_word)-2)*WORD_BITS+:WORD_BITS];
-      end
-      default: read_data = '0;
-    endcase
+    record_words = '0;
+    record_words[0] = record_head_t'{
+        slot: SLOT_BITS'(SLOT),
+        element: read_entry.element,
+        op: read_entry.op,
+        spare: read_entry.spare,
+        register_file: read_entry.register_file,
+        reserved: '0,
+        row: read_entry.row
+    };
+    if (read_entry.register_file) begin
+      record_words[1] = record_vector_t'{
+          reserved: '0,
+          vreg: vector_register,
+          element: vector_element
+      };
+    end
+    for (int w = 0; w < SYNDROME_WORDS; w++) begin
+      record_words[2+w] = syndrome_words[w];
+    end
   end
+
+  assign read_data = record_words[read_word];
 
 endmodule
