@@ -98,11 +98,28 @@ waits for the wrapper's pipeline to drain and keeps the first operation never is
 Resume continues there.
 
 ``tmb_mem_wrap`` contains the main RAM (depth x (width + 2)) and the spare-row RAM (2 x (width + 2))
-behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The spare-row CAM (``tmb_spare_cam``)
-compares the logical row in parallel with the RAM access, and ``tmb_repair_map`` steers the two spare
-columns. The functional path uses the same mapping. The compare (``tmb_compare``) has two stages, XOR
-and then mask and reduce, aligned to the read latency, and ``tmb_background`` makes the expected data.
-The 44-bit repair register is also a segment of the serial repair chain.
+behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The sequencer's issue decision arrives
+late in its cycle, so the wrapper registers every test operation first. The next clock drives the
+RAMs from that request register: the spare-row CAM (``tmb_spare_cam``) matches the row,
+``tmb_background`` makes the write pattern and ``tmb_repair_map`` steers it onto the two spare
+columns. A raw-view operation on row 0 or 1 enables the spare-row RAM with the same row bit, so spare
+row j still sees the operations of main row j in the same clock. Read-during-write on a 1R1W array
+keeps its read and write in one clock, because both leave the request register together.
+
+The wrapper keeps its own copy of the background, and the compare its own copy of the background and
+the view, each loaded from the sequencer every clock. The settings change only between runs, so the
+copies have settled well before the first operation, and the sequencer's registers drive a few flops
+instead of every data bit. On the RAM side the view travels as a flag in the request register.
+
+Functional requests skip the request register, so their read data keeps the array's own latency. They
+reach the RAMs through the same CAM and steering whenever the request register is empty, and they are
+ignored for as long as ``test_active`` is high. The read path from the RAMs through the column steering
+to ``func_read_data`` has no register, because the specification fixes the functional read latency.
+
+The compare (``tmb_compare``) has two stages, XOR and then mask and reduce, aligned to the read latency
+behind the request register. A read's result leaves 3 + L clocks after issue, and the wrapper is busy
+while any operation is in the request register, the read pipeline or the XOR stage. The 44-bit repair
+register is also a segment of the serial repair chain.
 
 Root
 ----

@@ -1419,11 +1419,19 @@ the node controller accepting START to the array's DONE is 10N plus a fixed over
      - 2
    * - grant to first operation issued
      - 1
-   * - last operation issued to read data (latency 1 or 2)
+   * - last operation issued to the wrapper's request register
+     - 1
+   * - request register to read data (latency 1 or 2)
      - 2
    * - compare (two stages) and done
      - 3
    * - total
-     - 13
+     - 14
+
+A read's compare result leaves the wrapper 3 + L clocks after the read issues, where L is the array's
+read latency. In diagnosis mode its fail FIFO slots return to the sequencer's free count one clock
+later, so the reads of 4 + L consecutive operations hold slots at once. In March C- any 6 consecutive
+operations need at most 8 slots, counting two for a raw-view read of row 0 or 1, so a fault-free
+diagnosis run issues at the full rate.
 
 The measured figure is reported with the make target that measured it.
