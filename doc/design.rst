@@ -95,7 +95,8 @@ Array slice
 ``tmb_march_seq`` issues one operation per clock. The address generator and the next element are
 computed one clock ahead, so there is no bubble within or between elements. A stop stops issue at once,
 waits for the wrapper's pipeline to drain and keeps the first operation never issued as the stop point.
-Resume continues there.
+Resume continues there. ``test_active`` comes from a flop that the sequencer loads with the next value of
+its started states, because the wrapper gates functional requests with it in front of every RAM enable.
 
 ``tmb_mem_wrap`` contains the main RAM (depth x (width + 2)) and the spare-row RAM (2 x (width + 2))
 behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The sequencer's issue decision arrives

@@ -426,6 +426,22 @@ module tmb_march_seq
     end
   end
 
+  // TILE HANDOVER
+  // test_active gates the functional requests in front of every RAM enable of the wrapper, so it
+  // comes from a flop that takes the next value of started instead of a decode of the state.
+  logic taken;
+  logic leaving;
+
+  assign leaving = entering_done || (state == ARRAY_STOPPED && !ctrl.resume && ctrl.clear);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      taken <= 1'b0;
+    end else begin
+      taken <= start_accept || (started && !leaving);
+    end
+  end
+
   // CONTROL OUTPUTS
   // The request rises with the start pulse to save a clock on the way to the scheduler
   assign ctrl.power_request = started || start_accept;
@@ -438,7 +454,7 @@ module tmb_march_seq
   assign ctrl.run_cycles = run_cycles;
 
   // TEST OUTPUTS
-  assign test.active = started;
+  assign test.active = taken;
   assign test.raw_view = raw_view;
   assign test.background = background;
   assign test.background_word = background_word;
