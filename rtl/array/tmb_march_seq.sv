@@ -287,6 +287,10 @@ module tmb_march_seq
         stop_cause   <= STOP_FAIL;
         address_stop <= 1'b0;
       end
+      // The halt of the final read can arrive after DONE, and its run still reports the cause
+      if (state == ARRAY_DONE && fail_fb.halt && stop_cause == STOP_NONE) begin
+        stop_cause <= fail_fb.halt_cause;
+      end
       if (fail_halt && state != ARRAY_IDLE) begin
         fail_seen <= 1'b1;
       end
@@ -400,6 +404,15 @@ module tmb_march_seq
       || (state == ARRAY_WAITING && stop_request);
   assign entering_done = state == ARRAY_RUNNING && at_end && !test.busy;
 
+  // A request in the clock of DONE sets stop_cause at the same edge, so it is taken directly
+  stop_cause_e done_cause;
+  stop_cause_e late_cause;
+
+  assign done_cause = (stop_cause != STOP_NONE) ? stop_cause :
+      stop_request ? request_cause : STOP_NONE;
+  assign late_cause = (stop_cause != STOP_NONE) ? stop_cause :
+      fail_fb.halt ? fail_fb.halt_cause : STOP_NONE;
+
   always_ff @(posedge clk) begin
     if (rst || start_accept || (ctrl.clear && state != ARRAY_RUNNING && state != ARRAY_STOPPING)) begin
       reported_cause <= STOP_NONE;
@@ -415,13 +428,12 @@ module tmb_march_seq
       if (entering_stopped || state == ARRAY_STOPPED) begin
         reported_cause <= stop_cause;
       end
-      if (entering_done && stop_cause != STOP_NONE) begin
-        reported_cause <= stop_cause;
+      if ((entering_done && done_cause != STOP_NONE) ||
+          (state == ARRAY_DONE && late_cause != STOP_NONE)) begin
+        reported_cause <= entering_done ? done_cause : late_cause;
         reported_element <= '0;
         reported_op <= '0;
         reported_row <= '0;
-      end else if (state == ARRAY_DONE && reported_cause != STOP_NONE && stop_cause != STOP_NONE) begin
-        reported_cause <= stop_cause;
       end
     end
   end

@@ -400,8 +400,9 @@ module slice_harness
         address_stopped = 1'b0;
         request_in_running = 1'b0;
       end else begin
-        if (!cause_locked && (state == ARRAY_RUNNING || state == ARRAY_WAITING) &&
-            (ctrl.stop || fail_fb.halt)) begin
+        // The halt of the final read may reach a DONE array, which still reports its cause
+        if (!cause_locked && (state == ARRAY_RUNNING || state == ARRAY_WAITING ||
+                              (state == ARRAY_DONE && fail_fb.halt)) && (ctrl.stop || fail_fb.halt)) begin
           cause_locked = 1'b1;
           expected_cause = fail_fb.halt ? fail_fb.halt_cause : STOP_COMMAND;
           request_in_running = state == ARRAY_RUNNING;
@@ -1155,6 +1156,31 @@ module slice_harness
     end_test();
   endtask
 
+  // Only the final read fails, so the stop on fail lies past the last operation
+  task automatic test_final_read_fail();
+    int kinds[8];
+    bit polarities[8];
+    begin_test("final_read_fail_stop_on_fail");
+    algorithm.delete();
+    kinds = '{default: int'(OP_KIND_WRITE)};
+    polarities = '{default: 1'b0};
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    kinds[0] = int'(OP_KIND_READ);
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    knob_stop_on_fail = 1'b1;
+    knob_check_gaps   = 1'b0;
+    main_faults.add(DEPTH - 1, random.range(0, WIDTH - 1), 1'b1);
+    run_algorithm(0, 1'b0);
+    if (ctrl.state != ARRAY_DONE) error("array not DONE after a fail on its final read");
+    if (ctrl.stop_cause != STOP_FAIL) begin
+      error($sformatf("stop cause %s after a fail on the final read", ctrl.stop_cause.name()));
+    end
+    if (ctrl.stop_element != '0 || ctrl.stop_op != '0 || ctrl.stop_row != '0) begin
+      error("stop point past the last operation is not zero");
+    end
+    end_test();
+  endtask
+
   task automatic test_stop_waiting(bit resume_before_grant);
     begin_test($sformatf("stop_while_waiting%0s", resume_before_grant ? "_resume_first" : ""));
     march_c_minus();
@@ -1334,6 +1360,7 @@ module slice_harness
     test_breakpoint_remapped();
     test_last_address(1'b0);
     test_last_address(1'b1);
+    test_final_read_fail();
     test_stop_waiting(1'b0);
     test_stop_waiting(1'b1);
     test_stop_then_clear();
