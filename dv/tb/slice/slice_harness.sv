@@ -20,6 +20,9 @@ module slice_harness
   localparam int PHYS_BITS = WIDTH + 2;
   localparam int BIG = DEPTH >= 1024;
   localparam int MARCH_C_OPS = 10 * DEPTH;
+
+  // Issue to compare result in the cycle budget: request register, read latency, two compare stages
+  localparam int ISSUE_TO_RESULT = 1 + LATENCY + 2;
   localparam string RAM_SCOPE = TWO_PORT ? "g_two_port" : "g_single_port";
 
   // DESIGN UNDER TEST
@@ -397,8 +400,9 @@ module slice_harness
         address_stopped = 1'b0;
         request_in_running = 1'b0;
       end else begin
-        if (!cause_locked && (state == ARRAY_RUNNING || state == ARRAY_WAITING) &&
-            (ctrl.stop || fail_fb.halt)) begin
+        // The halt of the final read may reach a DONE array, which still reports its cause
+        if (!cause_locked && (state == ARRAY_RUNNING || state == ARRAY_WAITING ||
+                              (state == ARRAY_DONE && fail_fb.halt)) && (ctrl.stop || fail_fb.halt)) begin
           cause_locked = 1'b1;
           expected_cause = fail_fb.halt ? fail_fb.halt_cause : STOP_COMMAND;
           request_in_running = state == ARRAY_RUNNING;
@@ -750,16 +754,17 @@ module slice_harness
               last_issue_cycle - first_issue_cycle + 1
               ));
       end
-      if (done_cycle - last_issue_cycle != longint'(LATENCY + 3)) begin
+      if (done_cycle - last_issue_cycle != longint'(ISSUE_TO_RESULT + 1)) begin
         error($sformatf(
               "last issue to DONE %0d cycles, expected %0d",
               done_cycle - last_issue_cycle,
-              LATENCY + 3
+              ISSUE_TO_RESULT + 1
               ));
       end
-      if (ctrl.run_cycles != 32'(reference.op_count + LATENCY + 2)) begin
+      if (ctrl.run_cycles != 32'(reference.op_count + ISSUE_TO_RESULT)) begin
         error($sformatf(
-              "run_cycles %0d, expected %0d", ctrl.run_cycles, reference.op_count + LATENCY + 2));
+              "run_cycles %0d, expected %0d", ctrl.run_cycles, reference.op_count + ISSUE_TO_RESULT
+              ));
       end
       $display("BUDGET depth %0d width %0d latency %0d %0s view: %0s", DEPTH, WIDTH, LATENCY,
                knob_raw ? "raw" : "repaired",
@@ -1151,6 +1156,31 @@ module slice_harness
     end_test();
   endtask
 
+  // Only the final read fails, so the stop on fail lies past the last operation
+  task automatic test_final_read_fail();
+    int kinds[8];
+    bit polarities[8];
+    begin_test("final_read_fail_stop_on_fail");
+    algorithm.delete();
+    kinds = '{default: int'(OP_KIND_WRITE)};
+    polarities = '{default: 1'b0};
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    kinds[0] = int'(OP_KIND_READ);
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    knob_stop_on_fail = 1'b1;
+    knob_check_gaps   = 1'b0;
+    main_faults.add(DEPTH - 1, random.range(0, WIDTH - 1), 1'b1);
+    run_algorithm(0, 1'b0);
+    if (ctrl.state != ARRAY_DONE) error("array not DONE after a fail on its final read");
+    if (ctrl.stop_cause != STOP_FAIL) begin
+      error($sformatf("stop cause %s after a fail on the final read", ctrl.stop_cause.name()));
+    end
+    if (ctrl.stop_element != '0 || ctrl.stop_op != '0 || ctrl.stop_row != '0) begin
+      error("stop point past the last operation is not zero");
+    end
+    end_test();
+  endtask
+
   task automatic test_stop_waiting(bit resume_before_grant);
     begin_test($sformatf("stop_while_waiting%0s", resume_before_grant ? "_resume_first" : ""));
     march_c_minus();
@@ -1330,6 +1360,7 @@ module slice_harness
     test_breakpoint_remapped();
     test_last_address(1'b0);
     test_last_address(1'b1);
+    test_final_read_fail();
     test_stop_waiting(1'b0);
     test_stop_waiting(1'b1);
     test_stop_then_clear();
