@@ -65,7 +65,7 @@ git ls-files 'rtl/*.sv' | grep -v -E '^rtl/(pkg|if|sva|top)/' | while read -r fi
   grep -n -E "( == | != | && | \|\| |1'b[01]|if \(| - 1| \+ 1| < | > )" "$file" |
     grep -v -E '^[0-9]+:\s*(//|logic|input|output|localparam|parameter|assert|typedef|\.)' |
     grep -v -E '\$(error|fatal|display)' |
-    sed "s|^|$file:|"
+    sed "s|^|$file:|" || true
 done >"$work/candidates"
 
 grep -E "if \(|case \(|state|valid|ready|grant|credit|busy|stop|halt" "$work/candidates" >"$work/control" || true
