@@ -74,8 +74,8 @@ run_test() {
   local work=$1 test=$2
   if [ "$test" != top-small ]; then
     make -C "$work/src" --no-print-directory BUILD="$work/build" ${quick[$test]} "test-$test" \
-      >"$work/test.log" 2>&1
-    return
+      >"$work/test.log" 2>&1 || return 1
+    return 0
   fi
   mkdir -p "$work/build/top-logs"
   (cd "$work/src" && exec "$work/build/top/small/Vtmb_harness_top" --build small \
