@@ -72,7 +72,9 @@ grep -E "if \(|case \(|state|valid|ready|grant|credit|busy|stop|halt" "$work/can
 grep -v -E "if \(|case \(|state|valid|ready|grant|credit|busy|stop|halt" "$work/candidates" >"$work/data" || true
 
 [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >"$table"
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+# Row ids only grow, since a row whose line is gone leaves the table
+last_id() { tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -n 1 | sed 's/^0*//'; }
+next=$(($(last_id) + 1))
 half=$((count / 2))
 
 for kind in control data; do
@@ -98,6 +100,6 @@ for kind in control data; do
       "$(test_of "$file")" >>"$table"
     next=$((next + 1))
   done
-  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next=$(($(last_id) + 1))
 done
 echo "$(($(wc -l <"$table") - 1)) rows in $table"
