@@ -1229,7 +1229,15 @@ void test_truncation(Bench& bench, std::vector<std::string>& notes) {
         uint8_t next_seq = agent.model.expected_seq();
         std::vector<uint32_t> good = good_packet(agent.random, PARALLEL, next_seq, 0.5);
         int64_t item = agent.push_item(good, true);
-        while (!agent.queue.empty()) bench.step();
+        const uint64_t pushed = bench.cycle();
+        while (!agent.queue.empty() &&
+               bench.cycle() - std::max(pushed, agent.last_progress) <= STALL_WATCHDOG) {
+          bench.step();
+        }
+        if (!agent.queue.empty()) {
+          agent.fail(bench.cycle(), "watchdog: no input progress");
+          return;
+        }
         for (size_t index = decisions; index < agent.model.decisions.size(); ++index) {
           const Decision& decision = agent.model.decisions[index];
           if (decision.accepted && decision.sync.item == item && decision.sync.offset == 0) {
