@@ -29,18 +29,17 @@ First review
      - A fuse program overtakes an earlier repair-register write from the same port.
      - serious
      - Root commands are fences for the whole block.
-     - repair controller bench (``test-repair``); no top-level test of a fuse program behind a
-       repair write yet (listed in the known issues)
+     - ``fuse_behind_repair_write``; repair controller bench (``test-repair``)
    * - O3
      - Scan payload reaches the scan unit while the capture command waits in the node's queue.
      - serious
      - No local scan delivery while the node controller holds an unfinished scan-class command.
-     - router bench ``scan_hold`` case; scan bench; no top-level scan test yet (listed)
+     - ``scan_overlap``, ``scan_capture_after_load``; router bench ``scan_hold`` case; scan bench
    * - O4
      - Capture pulses reach the first and last node about 90 clocks apart.
      - serious
      - Capture is a root fence with one strobe on the fixed-latency sideband.
-     - scan bench (one strobe, pulses on one clock per node); no top-level scan test yet (listed)
+     - every top-level scan test checks that all nodes pulse on one clock; scan bench
    * - O5
      - The TAP's accepted flag arrives one scan late, so a word is lost.
      - serious
@@ -75,7 +74,8 @@ First review
      - A TAP reset or idle gap in a cut-through scan packet leaves the ring path open.
      - serious
      - An aborted tail ends every given-up scan packet. Nodes drop slices without a pass.
-     - framer bench (aborted tails); scan bench (verdicts other than pass are dropped)
+     - ``scan_cut_then_good``; framer bench (aborted tails); scan bench (verdicts other than pass are
+       dropped)
    * - L3
      - A lost READ_FAIL response loses its records.
      - serious
@@ -141,7 +141,8 @@ First review
      - Compare-mode unload uses about half the bus.
      - minor
      - The 95% target is for MISR unload. The compare-mode figure is documented.
-     - scan bench efficiency figure (MISR 98.46%); compare mode not measured
+     - ``scan_efficiency`` (MISR, 97.11% with 512-bit chains, 90.90% with 64-bit chains, listed);
+       compare mode not measured
 
 Second review
 -------------
@@ -161,19 +162,22 @@ Second review
      - serious
      - A spare column failing on a main row stays usable if that row is replaced by a spare row, and
        likewise for spare rows failing in a column.
-     - redundancy analysis bench (``test-ra``) and the reference solver's self-check of this case
+     - redundancy analysis bench (``test-ra``), the reference solver's self-check of this case and
+       ``spare_row_faulty``
    * - R2
      - SCAN_CAPTURE passes its fence before a posted scan packet reaches a far node.
      - serious
      - Scan packets travel the whole ring. Capture waits until every injected scan tail has returned
        before it tests the idle flags.
      - ring protocol model; scan packets return to the root (router bench); root bench waits for
-       quiet and idle; no top-level scan test yet (listed)
+       quiet and idle; router holds a scan tail until its node has taken it;
+       ``scan_capture_after_load``
    * - R3
      - The chain CRC checks the first pass but the second pass is applied.
      - serious
      - After update a capture pass reads the active registers back and checks their CRC.
-     - repair controller bench: a chain bit damaged in the second pass is caught by the capture check
+     - repair controller bench: a chain bit damaged in the second pass is caught by the capture check;
+       ``fuse_flipped_bit`` damages the chain's return at boot
    * - R4
      - CONFIG_ALG is accepted while a started array waits for power, so it runs another algorithm.
      - serious
@@ -182,9 +186,10 @@ Second review
    * - R5
      - The capture fence drains the scan pipeline on every pattern and misses 95%.
      - serious
-     - Scan packets after SCAN_CAPTURE are staged but not shifted until the strobe.
-     - still open: the root fence holds scan packets behind SCAN_CAPTURE, so the staging rule cannot
-       act at top level (listed in the known issues)
+     - Scan packets after SCAN_CAPTURE pass the waiting capture, carry a capture count and are staged
+       until the strobe. The capture waits only for the scan packets ahead of it.
+     - ring protocol model (``CAPTURE_TAG``); scan bench ``staging``; injection bench;
+       ``scan_overlap``; ``scan_efficiency`` (64-bit chains miss 95%, listed)
    * - R6
      - After a reset, sequence 255 is answered as a duplicate of a packet that never ran.
      - serious

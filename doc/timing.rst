@@ -154,8 +154,9 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from ``make synth`` on the current RTL, with the macro mapping in the RAM
-wrappers. Slacks are in ps, from the unit table.
+The figures below come from ``make synth-large`` and ``make synth-small`` on the current RTL, with the
+macro mapping in the RAM wrappers. Slacks are in ps, from the unit table. The redundancy analysis has
+no instance name of its own in the table, so its endpoints are counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -166,80 +167,80 @@ wrappers. Slacks are in ps, from the unit table.
      - small slack
      - small failing / endpoints
    * - framer
-     - -108.6
-     - 11 / 5,431
-     - 0.7
-     - 0 / 5,431
+     - 86.4
+     - 0 / 5,711
+     - 52.5
+     - 0 / 5,711
    * - inject
-     - 642.5
-     - 0 / 143
-     - 668.4
-     - 0 / 143
+     - 868.9
+     - 0 / 177
+     - 471.1
+     - 0 / 177
    * - merge
-     - 161.6
+     - 370.6
      - 0 / 1,511
-     - 191.6
+     - 249.5
      - 0 / 1,509
    * - egress
-     - -162.6
-     - 35 / 8,446
-     - 144.5
-     - 0 / 8,446
+     - 180.9
+     - 0 / 8,512
+     - 159.7
+     - 0 / 8,512
    * - root_ctrl
-     - 425.9
-     - 0 / 422
-     - 752.6
-     - 0 / 348
+     - 405.9
+     - 0 / 815
+     - 830.9
+     - 0 / 705
    * - power_sched
-     - -327.8
-     - 32 / 405
-     - 510.6
-     - 0 / 141
+     - -20.8
+     - 2 / 990
+     - 606.0
+     - 0 / 296
    * - repair_ctrl
-     - 167.7
-     - 0 / 4,193
-     - 216.9
-     - 0 / 2,077
+     - 167.0
+     - 0 / 4,229
+     - 306.2
+     - 0 / 2,089
    * - tap
-     - 2,078.1
+     - 2,082.8
      - 0 / 171
-     - 2,077.0
+     - 2,088.8
      - 0 / 171
    * - tap_bridge
-     - 1,056.7
-     - 0 / 726
-     - 1,080.2
-     - 0 / 726
+     - 615.7
+     - 0 / 752
+     - 1,192.6
+     - 0 / 752
    * - ring_router
-     - 708.2
-     - 0 / 29,319
-     - 733.0
-     - 0 / 7,167
+     - 308.8
+     - 0 / 31,083
+     - 386.1
+     - 0 / 7,623
    * - node_ctrl
-     - 443.4
-     - 0 / 43,472
-     - 606.1
-     - 0 / 10,864
+     - 314.8
+     - 0 / 51,919
+     - 617.2
+     - 0 / 12,967
    * - fail_capture
-     - -122.6
-     - 299 / 59,232
-     - 399.3
-     - 0 / 9,271
+     - 17.8
+     - 0 / 59,360
+     - 241.1
+     - 0 / 9,664
    * - march_seq
-     - -1.9
-     - 2 / 11,504
-     - 547.7
-     - 0 / 2,166
+     - 391.6
+     - 0 / 14,160
+     - 576.8
+     - 0 / 3,508
    * - mem_wrap
-     - -143.6
-     - 609 / 90,128
-     - 147.6
-     - 0 / 34,494
+     - 107.9
+     - 0 / 93,648
+     - 707.9
+     - 0 / 37,712
    * - glue
-     - 525.6
-     - 0 / 443
-     - 552.0
-     - 0 / 149
+     - -201.2
+     - 32 / 55,583
+     - 305.9
+     - 0 / 25,306
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
 
@@ -250,37 +251,37 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 967,084
-     - 320,255
+     - 1,358,767
+     - 488,473
    * - registers
-     - 222,596
-     - 82,153
+     - 295,671
+     - 115,752
    * - macros
      - 208
      - 8
    * - area (um²)
-     - 586,901
-     - 73,092
+     - 639,609
+     - 96,017
    * - of which macros (um²)
-     - 442,136
+     - 449,474
      - 26,831
    * - worst slack, unit table (ps)
-     - -327.8
-     - 0.7
+     - -201.2
+     - 52.5
    * - total negative slack, unit table (ps)
-     - -82,373
+     - -2,655.8
      - 0
    * - worst slack, layout estimate (ps)
-     - 9
-     - 29
+     - -144
+     - 6
 
-The small build meets setup at 425 MHz. The large build misses it in six units.
+The small build meets setup at 425 MHz. The large build misses it in the redundancy intake and the
+power scheduler.
 
 Worst paths
 -----------
 
-Each row is the worst path of a unit that misses setup, and the worst path of the small build. Every
-one was measured by the target named in its row.
+Each row is the worst path of a unit that misses setup, and the worst path of the small build.
 
 .. list-table:: Worst paths
    :header-rows: 1
@@ -292,61 +293,31 @@ one was measured by the target named in its row.
      - end
      - cause
      - target
+   * - redundancy intake (glue)
+     - -201.2
+     - 50
+     - ``g_node[3].node.g_slice[2].wrapper.compare.cmp.spare_syndrome[139]``
+     - ``g_node[3].node.g_ra[2].intake.stage_spare[18]``
+     - the 146-bit syndrome of the 4,096 x 144 array is decoded into failing columns in one clock
+     - ``make synth-large``
    * - power_sched
-     - -327.8
-     - 39
+     - -20.8
+     - 43
      - ``power_sched.slot_fits[0]``
-     - ``power_sched.grant_pulse[0]``
-     - fit mask, 64-way rank tournament and one-hot grant in one clock
-     - ``make synth-large``
-   * - egress
-     - -162.6
-     - 28
-     - ``tap_bridge.tap_reset_sync.stage[1]``
-     - ``egress.g_port[1].crc[17]``
-     - flush and source select feeding the CRC-32 update in the same clock
-     - ``make synth-large``
-   * - mem_wrap
-     - -143.6
-     - 15
-     - ``g_node[3].node.g_slice[2].sequencer.raw_view``
-     - ``g_node[3].node.g_slice[2].wrapper.g_single_port.spare_ram.read_data[66]``
-     - ``raw_view`` and its complement reach over 180 loads, then the spare-row select enables 148
-       register bits
-     - ``make synth-large``
-   * - fail_capture
-     - -122.6
-     - 31
-     - ``g_node[11].node.g_slice[1].wrapper.compare.cmp.main_fail``
-     - ``g_node[11].node.fail_capture.g_slot[1].slot.dropped[0]``
-     - the compare result is decoded into selects of 70 to 120 loads, then a ripple increment of the
-       drop counter
-     - ``make synth-large``
-   * - framer
-     - -108.6
-     - 20
-     - ``tap_framer.state[3]``
-     - ``tap_framer.crc[20]``
-     - state decode selects the CRC seed and word ahead of the CRC-32 update
-     - ``make synth-large``
-   * - march_seq
-     - -1.9
-     - 17
-     - ``g_node[3].node.g_slice[2].sequencer.raw_view``
-     - ``g_node[3].node.g_slice[2].sequencer.next_word[16]``
-     - ``raw_view`` fan-out ahead of the next-word select
+     - ``power_sched.grant_weight[2]``
+     - fit mask, 64-way rank tournament and the granted weight in one clock
      - ``make synth-large``
    * - framer (small)
-     - 0.7
-     - 19
-     - ``parallel_framer.state[0]``
-     - ``parallel_framer.crc[21]``
-     - as the large build's framer path
+     - 52.5
+     - 15
+     - ``parallel_framer.header_word``
+     - ``parallel_framer.crc[17]``
+     - header decode ahead of the CRC-32 update
      - ``make synth-small``
 
-Depth counts the cells after the launching register. The netlist before layout also has 7,052 nets
-over the library's slew limit and 143 over its capacitance limit in the large build, all of them left
-to layout's buffering.
+Depth counts the cells after the launching register. The netlist before layout also has 7,869 nets
+over the library's slew limit and 188 over its capacitance limit in the large build (2,560 and 77 in the
+small build), all of them left to layout's buffering.
 
 Not yet run
 -----------

@@ -41,11 +41,14 @@ Harness
 The top-level harness (``dv/harness``) is C++ around the Verilator model of ``tmb_top``, and builds the
 same way under the simulator's Verilator-compatible front end. It drives both clocks with a random
 ratio, each reset at any cycle, the parallel port with random gaps and random output backpressure, and
-the TAP either directly or through OpenOCD over ``remote_bitbang`` on loopback. Every CRC in both
-directions is computed and checked with zlib. The RAM wrappers are replaced in the test file lists by
-DPI models (``dv/ram``) that call the C++ SRAM models, which inject stuck-at, transition, coupling,
-address-decoder, retention and read-disturb faults. Every test has a cycle watchdog and starts from a
-random initial state with assertions on.
+the TAP either directly or through OpenOCD over ``remote_bitbang`` on loopback. Each node's chains are
+modelled behind its scan pins with a capture that permutes the cells and XORs neighbours, so a capture
+of the wrong pattern changes the unload, and the reference model keeps its own copy of the chains. The
+fuse macro model can flip stored bits while the design runs, and a bound hook can damage the repair
+chain's return on chosen shifts. Every CRC in both directions is computed and checked with zlib. The RAM
+wrappers are replaced in the test file lists by DPI models (``dv/ram``) that call the C++ SRAM models,
+which inject stuck-at, transition, coupling, address-decoder, retention and read-disturb faults. Every
+test has a cycle watchdog and starts from a random initial state with assertions on.
 
 Unit benches
 ------------
@@ -72,6 +75,28 @@ Only the hardest units have benches of their own.
      - a march sequencer and memory wrapper across the parameter range, every address order, background
        and operation type, read-during-write, pauses, stop and resume, repair, against a bench
        reference
+   * - tap
+     - ``test-tap``
+     - the TAP controller, IR, IDCODE, BYPASS, PACKET and STATUS, TAP and core resets, and the
+       asynchronous FIFO under a synchronizer model that resolves a late change at random (40 seeds)
+   * - root
+     - ``test-root``
+     - the root controller, power scheduler and fences, and the injection arbiter against framer, root
+       and ring models. Scan data passes a waiting capture with the right capture count, and the
+       capture ends on the packets ahead of it alone
+   * - ra
+     - ``test-ra``
+     - the redundancy intake and search of the small build's four slot shapes on 20,000 random
+       repairable fault maps and 2,000 unfiltered maps against the bench's own exhaustive solver, and
+       the repair-rate target
+   * - repair
+     - ``test-repair``
+     - the chain driver, repair controller, SECDED and fuse port against a chain model with one register
+       stage per node. A chain bit damaged in the second pass is caught by the capture check
+   * - scan
+     - ``test-scan``
+     - the scan unit's staging, verdicts, capture, MISR and compare unload, staging of the next pattern
+       behind a capture, and the unit's bus efficiency
    * - model
      - ``test-model``
      - the reference model on hand-worked cases
@@ -131,9 +156,81 @@ covers, where it covers one.
    * - ``full_run_bound``
      - large build, every array run at three budgets with ranks from the model's packing, within 110%
        of the model's lower bound (B3, B4)
+   * - ``stop_at_end_sweep``
+     - a STOP swept clock by clock across the last operations of a run, before the first operation and
+       after DONE, with a trailing pause, a pause-only run, two slots of different length and a fail on
+       the last read
+   * - ``status_snapshot``
+     - READ_STATUS while failing reads, rows and columns move together, and READ_COUNTERS from both
+       ports during a stream of packets that each move one counter. Every response must be one state
+       of the model
+   * - ``scan_load_capture``
+     - unicast, multicast and broadcast loads of chains of 1, 13 and 64 vectors, three patterns back to
+       back with a capture after each, then MISR and compare unloads. Chain contents, shifts before
+       each capture pulse and SCAN_READ are checked against the model, and every node's pulse must come
+       on the same clock (O4)
+   * - ``scan_longest_chain``
+     - long list, chains of 65,535 vectors loaded, captured and unloaded
+   * - ``scan_capture_after_load``
+     - loads to the last node, each followed at once by SCAN_CAPTURE (R2, ring model case)
+   * - ``scan_cut_then_good``
+     - scan packets cut after the header, after the first vector, in mid-payload and before the CRC,
+       and one with a bad CRC, each followed by a good packet, alone and behind a good one (L2, ring
+       model case)
+   * - ``scan_resets``
+     - a core reset and a TAP reset while the chains shift, with a scan command in the first cycle
+       after each
+   * - ``scan_overlap``
+     - loads sent behind SCAN_CAPTURE are staged and shift only after the strobe, and a load that finds
+       both halves full waits (O3, R5, ring model case)
+   * - ``scan_efficiency``
+     - large build, long list, 512-bit and 64-bit pattern sets on the parallel port with a capture per
+       pattern, measured against 95% (B6)
+   * - ``repair_flow``
+     - random repairable and unrepairable fault maps on every slot type in both modes, judged by the
+       exhaustive solver. Repaired arrays rerun clean in the repaired view, before and after chain
+       load, fuse program and verify, a core reset and boot
+   * - ``spare_row_faulty``
+     - faulty spare rows, a dead row with a dead bit line among them (R1). The analysis must agree with
+       the solver exactly
+   * - ``fuse_flipped_bit``
+     - a single error, a double error and both copies damaged at boot, and a repair chain bit damaged
+       in the second load pass at boot (R3)
+   * - ``fuse_behind_repair_write``
+     - FUSE_PROGRAM right behind WRITE_REPAIR on one port (O2)
+   * - ``bp1_data_stop``
+     - a data breakpoint on breakpoint 1 stops with cause breakpoint 1
+   * - ``repair_rate_top``
+     - large build, long list, 320 random repairable maps through analysis, repair and rerun, the rate
+       against the solver printed against 99%. Fuses are left out, as they hold at most 15 arrays
+
+Formal proofs
+-------------
+
+``make formal`` runs the short list of SymbiYosys proofs in parallel (framer, fail slot, FIFOs, merge
+table, ring router credits and the power scheduler's grants) and is part of CI. ``make formal-long``
+runs the deeper and full proofs. The properties, depths, results and limits are in
+``doc/formal.rst``. Each property also exists as concurrent SVA in the bound checkers, which every
+simulation runs.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults on lines drawn with shuf by
+``scripts/mutants_draw.sh``, half in control logic, each with the old and new text and the test that
+must catch it. Rows were drawn in two sets, the second across the redundancy analysis, repair chain,
+fuse port, scan unit, ring router, wrapper and fail capture, and each set was committed before its
+first run. ``scripts/mutants_run.sh`` applies each row to a copy of the sources and runs its test. A
+build error is no kill, and neither is a wall-clock limit or a known failure. The top-level suite stops
+at its first failing test. Waivers are in ``dv/mutants/waivers.tsv`` with their reasons, and CI runs the
+rows listed in ``dv/mutants/ci_rows.txt``.
 
 Cover points
 ------------
+
+The points below are the plan. They are not yet written as cover properties or covergroups, and no
+coverage figure is measured.
+
 
 - Every opcode accepted on each port, and every status code produced.
 - Every header check, every later check and every giving-up path in each framer state.

@@ -43,17 +43,19 @@ The register header for software is [include/tmb_regs.h](include/tmb_regs.h).
 - March sequencers with up to 16 microcoded elements, four address orders, five data backgrounds,
   read-during-write on 1R1W arrays and retention pauses, at one operation per clock.
 - Memory wrappers for single-port and 1R1W arrays (64 to 4,096 words, 16 to 144 bits, read latency 1 or
-  2) with a two-entry spare-row CAM, two steered spare columns and a pipelined compare.
+  2) with a registered test request, a two-entry spare-row CAM, two steered spare columns and a
+  pipelined compare.
 - Per-array fail FIFOs with slot reservation in diagnosis mode, stop by drain and exact resume, and
   saturating fail counters.
 - A power scheduler at the root with a programmable budget and ranks, granting one array every two
   clocks.
 - Redundancy analysis: must-repair lines and a failing-cell table per array during the test, then an
-  exhaustive search over the six orders of spare types per node.
-- A repair chain through every wrapper, loaded twice with a CRC check and read back after update, and a
-  fuse controller with a compressed signature, (39,32) SECDED, two copies, program, verify and boot.
+  exhaustive search over the six orders of spare types per node, pipelined one candidate per clock.
+- A repair chain through every wrapper, registered at every node, loaded twice with a CRC check and read
+  back after update, and a fuse controller with a compressed signature, (39,32) SECDED, two copies, program, verify and boot.
 - Scan delivery to 8 chains per node at a quarter of the core clock, with a staged double buffer, one
-  capture strobe for the whole block, and MISR or compare unload.
+  capture strobe for the whole block, loads of the next pattern staged while a capture waits, and MISR
+  or compare unload.
 
 The known issues, including the top-level tests that fail today, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -64,25 +66,28 @@ The known issues, including the top-level tests that fail today, are listed in
 make lint     # Verilator -Wall and slang on both builds
 make elab     # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make test     # unit benches, reference-model checks and the top-level suite
-make mutants  # the mutant table against the units whose tests run
+make formal   # the short list of formal proofs
+make mutants  # the mutant table, each row against its test
 make model    # protocol models (outside CI)
-make formal   # proofs of the power scheduler and the FIFOs (outside CI)
+make test-top-long  # long top-level runs that measure the targets (outside CI)
+make formal-long    # deeper and full proofs (outside CI)
 make synth    # synthesis and timing of both builds (outside CI)
 ```
 
 The test command is `make test`. CI runs `.ci/run`, which installs what the checks need and runs lint,
-elab, test and mutants. The team's synthesis, layout, simulation and equivalence tools are reached
-through [tools/](tools/README.rst).
+elab, test, formal and the mutant rows listed in `dv/mutants/ci_rows.txt`. The team's synthesis, layout,
+simulation and equivalence tools are reached through [tools/](tools/README.rst).
 
 ## Measured results
 
 | result | target | measured | make target |
 |---|---|---|---|
-| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+28 (raw view, diagnosis) and 10N+27 (repaired view, production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
+| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+28 (raw view, diagnosis) and 10N+29 (repaired view, production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
 | frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer` |
 | repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra` |
-| scan load with MISR unload, large build | 95% of the payload bits | 98.46% in the scan unit's bench; not yet measured at top level | `make test-scan` |
-| full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.6% at 4096 | `make test-top-long` (`full_run_bound`) |
-| setup at the slow corner, 2,353 ps | no negative slack | missed in the memory wrapper and the redundancy search, see doc/timing.rst | `make synth-large` |
+| repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (319 of 319 repairable maps), measured before the units were last integrated | `make test-top-long` (`repair_rate_top`) |
+| scan load with MISR unload, large build | 95% of the payload bits | 97.11% with 512-bit chains; 64-bit chains missed at 90.90% (listed). The scan unit's own bench gives 98.46% (`make test-scan`) | `make test-top-long` (`scan_efficiency`) |
+| full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.7% at 4096 | `make test-top-long` (`full_run_bound`) |
+| setup at the slow corner, 2,353 ps | no negative slack | small build met (+52.5 ps); large build missed by 201.2 ps in the redundancy intake and 20.8 ps in the power scheduler, see doc/timing.rst | `make synth-large`, `make synth-small` |
 
 The known issues are in [doc/known_issues.rst](doc/known_issues.rst).
