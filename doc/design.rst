@@ -24,7 +24,9 @@ shifted word into the reserved slot and removes the captured response word.
 snapshot, which crosses by a request and acknowledge handshake so that Capture-DR never waits for
 ``clk``. A TAP reset flushes the clk sides and sends a one-clock ``tap_reset`` pulse to the core. A core
 reset flushes the TCK sides through a handshake, and the TCK side reports ``in_ready`` low until both
-sides are empty and boot is done.
+sides are empty and boot is done. Each side of ``tmb_async_fifo`` resets its own gray pointer. The
+receiver takes the pointer one clock after its synchronizer and holds the falling down flag for that
+clock, so a pointer cleared by reset is never seen before the down flag.
 
 Ingress
 -------
@@ -177,6 +179,9 @@ Scan
 
 ``tmb_scan_node`` stages the node's slice of each scan packet in one half of a double buffer and shifts
 it, through ``tmb_clock_gate`` at a quarter of ``clk``, only after the packet's last flit says pass. The
-next packet is staged in the other half meanwhile. The root's capture strobe arrives on every node in
+next packet is staged in the other half meanwhile. Injection tags each scan packet with the number of
+captures taken before it, in the flit's epoch field, which scan data otherwise leaves at zero. A packet
+whose count is ahead of the strobes the node has seen is staged for the next pattern, left out of the
+idle flag and shifted only after the next strobe. The root's capture strobe arrives on every node in
 the same clock, and the unit gives its capture pulses with scan enable low. Unload either feeds a 32-bit
 MISR or compares with the expected vectors under the chain mask.
