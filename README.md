@@ -85,7 +85,7 @@ simulation and equivalence tools are reached through [tools/](tools/README.rst).
 | March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+28 (raw view, diagnosis) and 10N+29 (repaired view, production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
 | frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer` |
 | repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra` |
-| repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (319 of 319 repairable maps), measured before the units were last integrated | `make test-top-long` (`repair_rate_top`) |
+| repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (320 of 320 repairable maps) | `make test-top-long` (`repair_rate_top`) |
 | scan load with MISR unload, large build | 95% of the payload bits | 97.11% with 512-bit chains; 64-bit chains missed at 90.90% (listed). The scan unit's own bench gives 98.46% (`make test-scan`) | `make test-top-long` (`scan_efficiency`) |
 | full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.7% at 4096 | `make test-top-long` (`full_run_bound`) |
 | setup at the slow corner, 2,353 ps | no negative slack | small build met (+52.5 ps); large build missed by 201.2 ps in the redundancy intake and 20.8 ps in the power scheduler, see doc/timing.rst | `make synth-large`, `make synth-small` |
