@@ -37,3 +37,77 @@ synth-%:
 .PHONY: check-tools
 check-tools:
 	@command -v $(GATESYN) >/dev/null || { echo "missing tool: $(GATESYN)"; exit 1; }
+
+# SIMULATOR
+# Sign-off simulations, outside CI. poppy verilate takes Verilator's options and builds the C++
+# top-level harness; poppy sim runs a plain SystemVerilog bench in four states.
+POPPY_BUILD := $(BUILD)/poppy
+POPPY_JOBS ?= 2
+POPPY_VFLAGS ?= $(VFLAGS)
+POPPY_HARNESS_SOURCES := $(TOP_SOURCES) -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz
+
+ASAP7_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATE_NETLIST := $(BUILD)/synth/small/tmb_top.v
+
+.PHONY: sim-checkers sim-checkers-ci gate-small gate-small-test gate-small-reset check-poppy
+
+check-poppy:
+	@command -v $(POPPY) >/dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
+
+# RTL with every bound checker, top-level tests of the small build. A failed assertion fails the run.
+SIM_CHECKER_TESTS ?= smoke:1 march_stuck_at:1 status_snapshot:1 reset_core_mid_packet:1 \
+  tap_reset_in_flight:1 scan_load_capture:1
+
+sim-checkers: $(POPPY_BUILD)/checkers-small/Vtmb_harness_top
+	tools/harness_run.sh $< small $(POPPY_BUILD)/checkers-small/run.log $(SIM_CHECKER_TESTS)
+
+# Every small-build line of the CI list, about 14 minutes
+SIM_CHECKER_CI_TESTS = $(shell awk 'NF >= 2 && $$1 ~ /^[a-z]/ && ($$3 == "" || $$3 == "small") \
+  {print $$1 ":" $$2}' $(TOP_SUITE))
+
+sim-checkers-ci: $(POPPY_BUILD)/checkers-small/Vtmb_harness_top
+	tools/harness_run.sh $< small $(POPPY_BUILD)/checkers-small/ci.log $(SIM_CHECKER_CI_TESTS)
+
+$(POPPY_BUILD)/checkers-small/Vtmb_harness_top: $(TOP_DEPENDS) dv/tmb_dv_small.f | check-poppy
+	rm -rf $(POPPY_BUILD)/checkers-small && mkdir -p $(POPPY_BUILD)/checkers-small
+	$(POPPY) verilate $(POPPY_VFLAGS) --cc --exe --build -j $(POPPY_JOBS) --top-module tmb_harness_top \
+	  -Mdir $(POPPY_BUILD)/checkers-small -f dv/tmb_dv_small.f dv/harness/tmb_harness_top.sv \
+	  dv/harness/tmb_chain_damage.sv $(POPPY_HARNESS_SOURCES) > $(POPPY_BUILD)/checkers-small.log 2>&1 \
+	  || { tail -n 30 $(POPPY_BUILD)/checkers-small.log; exit 1; }
+
+# GATE LEVEL
+# The small build's netlist from make synth-small, with the platform's RVT cell models and the
+# behavioural models of the RAM macros. The checkers and the chain damage hook bind to RTL modules
+# that the flat netlist no longer has, so they are left out.
+GATE_TEST ?= smoke:1 diag_full_rate:1
+
+$(GATE_NETLIST):
+	@echo "gate-small: no netlist at $@, run make synth-small"; exit 1
+
+gate-small: gate-small-test gate-small-reset
+
+gate-small-test: $(POPPY_BUILD)/gate-small/Vtmb_harness_top
+	tools/harness_run.sh $< small $(POPPY_BUILD)/gate-small/run.log $(GATE_TEST)
+
+$(POPPY_BUILD)/gate-small/Vtmb_harness_top: $(GATE_NETLIST) $(TOP_DEPENDS) | check-poppy
+	@test -n "$(FLOW_HOME)" || { echo "gate-small: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	rm -rf $(POPPY_BUILD)/gate-small && mkdir -p $(POPPY_BUILD)/gate-small
+	$(POPPY) verilate $(POPPY_VFLAGS) --cc --exe --build -j $(POPPY_JOBS) --top-module tmb_harness_top \
+	  -Mdir $(POPPY_BUILD)/gate-small -f rtl/pkg_small.f -f dv/fuse/fuse.f dv/harness/tmb_harness_top.sv \
+	  $(GATE_NETLIST) -f rtl/ram/macros/macros.f $(ASAP7_CELL_MODELS) $(POPPY_HARNESS_SOURCES) \
+	  > $(POPPY_BUILD)/gate-small.log 2>&1 || { tail -n 30 $(POPPY_BUILD)/gate-small.log; exit 1; }
+
+# Four states from X, no random start, timing off in the cell models
+gate-small-reset: dv/gate/tmb_gate_reset_tb.sv | check-poppy
+	@test -n "$(FLOW_HOME)" || { echo "gate-small: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate-small: no netlist at $(GATE_NETLIST), run make synth-small"; exit 1; }
+	mkdir -p $(POPPY_BUILD)
+	$(POPPY) sim --timescale 1ns/1ps -nospecify --top tmb_gate_reset_tb -f rtl/pkg_small.f -f dv/fuse/fuse.f \
+	  $(GATE_NETLIST) -f rtl/ram/macros/macros.f $(ASAP7_CELL_MODELS) dv/gate/tmb_gate_reset_tb.sv \
+	  > $(POPPY_BUILD)/gate-small-reset.log 2>&1; status=$$?; \
+	  grep -A 40 "^reset held" $(POPPY_BUILD)/gate-small-reset.log; \
+	  if [ $$status -ne 0 ] || ! grep -q "^boot_done high" $(POPPY_BUILD)/gate-small-reset.log; then \
+	    tail -n 30 $(POPPY_BUILD)/gate-small-reset.log; exit 1; \
+	  fi
