@@ -37,6 +37,7 @@ module tmb_march_seq
                                       logic [STRIDE_BITS-1:0] stride);
     addr_t half;
     addr_t rotated;
+    addr_t result;
     half    = step >> 1;
     rotated = step;
     for (int j = 0; j < STRIDE_BITS; j++) begin
@@ -45,11 +46,12 @@ module tmb_march_seq
       end
     end
     unique case (order)
-      ORDER_UP:         return step;
-      ORDER_DOWN:       return ~step;
-      ORDER_COMPLEMENT: return step[0] ? ~half : half;
-      default:          return rotated;
+      ORDER_UP:         result = step;
+      ORDER_DOWN:       result = ~step;
+      ORDER_COMPLEMENT: result = step[0] ? ~half : half;
+      default:          result = rotated;
     endcase
+    return result;
   endfunction
 
   // RUN SETTINGS
@@ -184,6 +186,24 @@ module tmb_march_seq
   assign pause_end = pause_active && pause_done;
   assign element_advance = (issue && element_done) || pause_end;
 
+  // DRAIN
+  // DONE and STOPPED wait one clock more than the wrapper's busy. The fail capture registers the
+  // halt of the last compare once, so the stop cause is complete in the clock that enters them.
+  logic drained;
+  logic quiet;
+  logic finish;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drained <= 1'b0;
+    end else begin
+      drained <= !test.busy;
+    end
+  end
+
+  assign quiet  = !test.busy && drained;
+  assign finish = at_end && quiet;
+
   // POSITION UPDATE
   // A raw-view read of main row 0 or 1 also reads its spare row. The flag is registered with the
   // row, so the wide raw-view net and the row decode stay off the issue path.
@@ -287,10 +307,6 @@ module tmb_march_seq
         stop_cause   <= STOP_FAIL;
         address_stop <= 1'b0;
       end
-      // The halt of the final read can arrive after DONE, and its run still reports the cause
-      if (state == ARRAY_DONE && fail_fb.halt && stop_cause == STOP_NONE) begin
-        stop_cause <= fail_fb.halt_cause;
-      end
       if (fail_halt && state != ARRAY_IDLE) begin
         fail_seen <= 1'b1;
       end
@@ -329,7 +345,7 @@ module tmb_march_seq
             if (stop_request && stop_cause == STOP_NONE) begin
               stop_cause <= request_cause;
             end
-            if (!test.busy) begin
+            if (finish) begin
               state <= ARRAY_DONE;
             end
           end else if (in_pause) begin
@@ -358,7 +374,7 @@ module tmb_march_seq
         end
 
         ARRAY_STOPPING: begin
-          if (!test.busy) begin
+          if (quiet) begin
             state <= ARRAY_STOPPED;
           end
         end
@@ -400,18 +416,19 @@ module tmb_march_seq
   logic entering_stopped;
   logic entering_done;
 
-  assign entering_stopped = (state == ARRAY_STOPPING && !test.busy)
+  assign entering_stopped = (state == ARRAY_STOPPING && quiet)
       || (state == ARRAY_WAITING && stop_request);
-  assign entering_done = state == ARRAY_RUNNING && at_end && !test.busy;
+  assign entering_done = state == ARRAY_RUNNING && finish;
 
-  // A request in the clock of DONE sets stop_cause at the same edge, so it is taken directly
+  // A request or a late fail in the clock of DONE or STOPPED sets stop_cause at the same edge, so
+  // it is taken directly
   stop_cause_e done_cause;
-  stop_cause_e late_cause;
+  stop_cause_e stopped_cause;
 
-  assign done_cause = (stop_cause != STOP_NONE) ? stop_cause :
-      stop_request ? request_cause : STOP_NONE;
-  assign late_cause = (stop_cause != STOP_NONE) ? stop_cause :
-      fail_fb.halt ? fail_fb.halt_cause : STOP_NONE;
+  assign done_cause = (address_stop && fail_halt) ? STOP_FAIL :
+      (stop_cause != STOP_NONE) ? stop_cause : stop_request ? request_cause : STOP_NONE;
+  assign stopped_cause = (state == ARRAY_WAITING) ? request_cause :
+      (address_stop && fail_halt) ? STOP_FAIL : stop_cause;
 
   always_ff @(posedge clk) begin
     if (rst || start_accept || (ctrl.clear && state != ARRAY_RUNNING && state != ARRAY_STOPPING)) begin
@@ -425,12 +442,13 @@ module tmb_march_seq
         reported_op <= op_index;
         reported_row <= ROW_BITS'(row);
       end
-      if (entering_stopped || state == ARRAY_STOPPED) begin
+      if (entering_stopped) begin
+        reported_cause <= stopped_cause;
+      end else if (state == ARRAY_STOPPED) begin
         reported_cause <= stop_cause;
       end
-      if ((entering_done && done_cause != STOP_NONE) ||
-          (state == ARRAY_DONE && late_cause != STOP_NONE)) begin
-        reported_cause <= entering_done ? done_cause : late_cause;
+      if (entering_done && done_cause != STOP_NONE) begin
+        reported_cause <= done_cause;
         reported_element <= '0;
         reported_op <= '0;
         reported_row <= '0;
@@ -457,7 +475,8 @@ module tmb_march_seq
   // CONTROL OUTPUTS
   // The request rises with the start pulse to save a clock on the way to the scheduler
   assign ctrl.power_request = started || start_accept;
-  assign ctrl.state = state;
+  // A stop taken during a pause waits in RUNNING for the pause to end, but reports STOPPING at once
+  assign ctrl.state = (state == ARRAY_RUNNING && stop_pending) ? ARRAY_STOPPING : state;
   assign ctrl.fail_seen = fail_seen;
   assign ctrl.stop_cause = reported_cause;
   assign ctrl.stop_element = reported_element;

@@ -316,16 +316,14 @@ module tmb_mem_wrap
   if (LATENCY == 2) begin : g_output_register
     logic read_done;
 
-    // The output registers load only after a read, so read data is held like the RAM's own
+    // The output registers load only after a read, so read data is held like the RAM's own. A
+    // functional read in reset still returns its data, so the reset does not stop this stage.
     always_ff @(posedge clk) begin
-      if (rst) begin
-        read_done    <= 1'b0;
+      read_done <= read_enable;
+      if (read_done) begin
+        spare_select <= spare_select_ram;
+      end else if (rst) begin
         spare_select <= 1'b0;
-      end else begin
-        read_done <= read_enable;
-        if (read_done) begin
-          spare_select <= spare_select_ram;
-        end
       end
     end
 

@@ -25,18 +25,25 @@ module tmb_async_fifo #(
     output logic             read_active
 );
 
-  // A reset or flush on either side empties the whole FIFO. The side that clears raises its down flag
-  // and a request, the peer zeroes its own pointer and acknowledges, and neither side moves its
-  // pointer again until the other's down flag has dropped. Every field crosses as a flop output.
-  // A reset zeroes the gray pointer in the clock that raises the down flag, and bits that leave one
+  // A reset or flush on either side empties the whole FIFO. The side that clears raises its down flag,
+  // zeroes its pointer and its synchronizer, and raises and drops its request twice. The peer zeroes
+  // its own pointer and acknowledges each request it sees, and neither side moves its pointer again
+  // until the other's down flag has dropped. Every field crosses as a flop output.
+  // The acknowledge path holds at most three values from before a clear (the peer's acknowledge flop
+  // and its two synchronizer stages), which can satisfy the first three phases but never the fourth.
+  // So the second request is always acknowledged by a peer that saw it after the clear began, at any
+  // ratio of the clocks and across resets of either side in any phase.
+  // A clear zeroes the gray pointer in the clock that raises the down flag, and bits that leave one
   // clock can settle one clock apart. So the receiver takes the gray pointer one clock after its
   // synchronizer, and holds the down flag for that clock as it falls, so the pointer can never be
   // seen ahead of the down flag, at its rise or at its fall.
-  typedef enum logic [1:0] {
-    SIDE_START,  // wait for the peer's acknowledge to drop
-    SIDE_RAISE,  // request raised, wait for the acknowledge
-    SIDE_LOWER,  // request dropped, wait for the acknowledge to drop
-    SIDE_RUN
+  typedef enum logic [2:0] {
+    SIDE_START = 3'd0,  // wait for the peer's acknowledge to drop
+    SIDE_RAISE = 3'd1,  // first request raised, wait for the acknowledge
+    SIDE_LOWER = 3'd2,  // first request dropped, wait for the acknowledge to drop
+    SIDE_RAISE_AGAIN = 3'd3,  // second request raised, wait for the acknowledge
+    SIDE_LOWER_AGAIN = 3'd4,  // second request dropped, wait for the acknowledge to drop
+    SIDE_RUN = 3'd5
   } side_state_e;
 
   typedef struct packed {
@@ -74,6 +81,7 @@ module tmb_async_fifo #(
   logic write_full;
   logic write_push;
   logic write_zero;
+  logic write_clear;
 
   side_state_e read_state;
   side_state_e read_state_next;
@@ -88,21 +96,24 @@ module tmb_async_fifo #(
   logic read_empty;
   logic read_pop;
   logic read_zero;
+  logic read_clear;
 
   // WRITE SIDE
+  assign write_clear = write_rst || write_flush;
+
   tmb_sync #(
       .WIDTH($bits(crossing_t)),
       .STAGES(STAGES),
       .RESET_VALUE(CROSSING_RESET)
   ) write_sync (
       .clk(write_clk),
-      .rst(write_rst),
+      .rst(write_clear),
       .async_in(read_out),
       .sync_out(read_synced)
   );
 
   always_ff @(posedge write_clk) begin
-    if (write_rst) begin
+    if (write_clear) begin
       read_down_late <= CROSSING_RESET.down;
       read_gray_late <= CROSSING_RESET.gray;
     end else begin
@@ -120,16 +131,16 @@ module tmb_async_fifo #(
 
   assign write_respond = read_seen.request && read_seen.down;
   assign write_open = (write_state == SIDE_RUN) && !read_seen.down && !write_respond &&
-      !write_out.acknowledge && !write_flush && !write_rst;
+      !write_out.acknowledge && !write_clear;
   assign write_full = ((write_out.gray ^ read_seen.gray) == FULL_PATTERN);
   assign write_ready = write_open && !write_full;
   assign write_push = write_valid && write_ready;
   assign write_active = write_open;
-  assign write_zero = (write_state != SIDE_RUN) || write_flush || write_respond;
+  assign write_zero = (write_state != SIDE_RUN) || write_respond;
 
   always_comb begin
     write_state_next = write_state;
-    unique case (write_state)
+    case (write_state)
       SIDE_START: begin
         if (!read_seen.acknowledge) begin
           write_state_next = SIDE_RAISE;
@@ -142,19 +153,29 @@ module tmb_async_fifo #(
       end
       SIDE_LOWER: begin
         if (!read_seen.acknowledge) begin
+          write_state_next = SIDE_RAISE_AGAIN;
+        end
+      end
+      SIDE_RAISE_AGAIN: begin
+        if (read_seen.acknowledge) begin
+          write_state_next = SIDE_LOWER_AGAIN;
+        end
+      end
+      SIDE_LOWER_AGAIN: begin
+        if (!read_seen.acknowledge) begin
           write_state_next = SIDE_RUN;
         end
       end
+      SIDE_RUN: begin
+      end
       default: begin
-        if (write_flush) begin
-          write_state_next = SIDE_START;
-        end
+        write_state_next = SIDE_START;
       end
     endcase
   end
 
   always_ff @(posedge write_clk) begin
-    if (write_rst) begin
+    if (write_clear) begin
       write_state <= SIDE_START;
       write_out.request <= CROSSING_RESET.request;
       write_out.acknowledge <= CROSSING_RESET.acknowledge;
@@ -163,7 +184,8 @@ module tmb_async_fifo #(
       write_pointer <= '0;
     end else begin
       write_state <= write_state_next;
-      write_out.request <= (write_state_next == SIDE_RAISE);
+      write_out.request <= (write_state_next == SIDE_RAISE) ||
+          (write_state_next == SIDE_RAISE_AGAIN);
       write_out.acknowledge <= write_respond;
       write_out.down <= (write_state_next != SIDE_RUN);
       if (write_zero) begin
@@ -171,7 +193,7 @@ module tmb_async_fifo #(
       end else if (write_push) begin
         write_pointer <= write_pointer + 1'b1;
       end
-      if ((write_state == SIDE_LOWER) || write_respond) begin
+      if (write_respond) begin
         write_out.gray <= '0;
       end else if (write_push) begin
         write_out.gray <= to_gray(write_pointer + 1'b1);
@@ -186,19 +208,21 @@ module tmb_async_fifo #(
   end
 
   // READ SIDE
+  assign read_clear = read_rst || read_flush;
+
   tmb_sync #(
       .WIDTH($bits(crossing_t)),
       .STAGES(STAGES),
       .RESET_VALUE(CROSSING_RESET)
   ) read_sync (
       .clk(read_clk),
-      .rst(read_rst),
+      .rst(read_clear),
       .async_in(write_out),
       .sync_out(write_synced)
   );
 
   always_ff @(posedge read_clk) begin
-    if (read_rst) begin
+    if (read_clear) begin
       write_down_late <= CROSSING_RESET.down;
       write_gray_late <= CROSSING_RESET.gray;
     end else begin
@@ -216,17 +240,17 @@ module tmb_async_fifo #(
 
   assign read_respond = write_seen.request && write_seen.down;
   assign read_open = (read_state == SIDE_RUN) && !write_seen.down && !read_respond &&
-      !read_out.acknowledge && !read_flush && !read_rst;
+      !read_out.acknowledge && !read_clear;
   assign read_empty = (read_out.gray == write_seen.gray);
   assign read_valid = read_open && !read_empty;
   assign read_pop = read_valid && read_ready;
   assign read_data = storage[read_pointer[INDEX_BITS-1:0]];
   assign read_active = read_open;
-  assign read_zero = (read_state != SIDE_RUN) || read_flush || read_respond;
+  assign read_zero = (read_state != SIDE_RUN) || read_respond;
 
   always_comb begin
     read_state_next = read_state;
-    unique case (read_state)
+    case (read_state)
       SIDE_START: begin
         if (!write_seen.acknowledge) begin
           read_state_next = SIDE_RAISE;
@@ -239,19 +263,29 @@ module tmb_async_fifo #(
       end
       SIDE_LOWER: begin
         if (!write_seen.acknowledge) begin
+          read_state_next = SIDE_RAISE_AGAIN;
+        end
+      end
+      SIDE_RAISE_AGAIN: begin
+        if (write_seen.acknowledge) begin
+          read_state_next = SIDE_LOWER_AGAIN;
+        end
+      end
+      SIDE_LOWER_AGAIN: begin
+        if (!write_seen.acknowledge) begin
           read_state_next = SIDE_RUN;
         end
       end
+      SIDE_RUN: begin
+      end
       default: begin
-        if (read_flush) begin
-          read_state_next = SIDE_START;
-        end
+        read_state_next = SIDE_START;
       end
     endcase
   end
 
   always_ff @(posedge read_clk) begin
-    if (read_rst) begin
+    if (read_clear) begin
       read_state <= SIDE_START;
       read_out.request <= CROSSING_RESET.request;
       read_out.acknowledge <= CROSSING_RESET.acknowledge;
@@ -260,7 +294,7 @@ module tmb_async_fifo #(
       read_pointer <= '0;
     end else begin
       read_state <= read_state_next;
-      read_out.request <= (read_state_next == SIDE_RAISE);
+      read_out.request <= (read_state_next == SIDE_RAISE) || (read_state_next == SIDE_RAISE_AGAIN);
       read_out.acknowledge <= read_respond;
       read_out.down <= (read_state_next != SIDE_RUN);
       if (read_zero) begin
@@ -268,7 +302,7 @@ module tmb_async_fifo #(
       end else if (read_pop) begin
         read_pointer <= read_pointer + 1'b1;
       end
-      if ((read_state == SIDE_LOWER) || read_respond) begin
+      if (read_respond) begin
         read_out.gray <= '0;
       end else if (read_pop) begin
         read_out.gray <= to_gray(read_pointer + 1'b1);

@@ -175,20 +175,32 @@ module tmb_ring_buffer
   end
 
   // LOCAL COPY
+  // Only the local fields of the stored entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  packet_t local_stored;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic local_early;
   logic local_to_local;
   logic local_complete;
   logic local_move;
   logic local_ready;
 
-  assign local_to_local = packets[packet_entry(local_packet_index)].to_local;
-  assign local_complete = packets[packet_entry(local_packet_index)].complete;
-  assign local_scan     = packets[packet_entry(local_packet_index)].scan;
-  assign local_flit     = storage[word_entry(local_index)];
+  // The local copy takes the route word of a scan packet for this node in the clock its command
+  // word arrives, from the entry being written. It then runs a word ahead of the forward copy, so
+  // a scan unit that takes the tail at once never makes the router wait to forward it.
+  assign local_early = (local_packets == '0) && (local_pending != '0) && packet_push
+      && packet_new.scan && packet_new.to_local;
+
+  assign local_stored = packets[packet_entry(local_packet_index)];
+  assign local_to_local = local_early ? packet_new.to_local : local_stored.to_local;
+  assign local_complete = local_early ? packet_new.complete : local_stored.complete;
+  assign local_scan = local_early ? packet_new.scan : local_stored.scan;
+  assign local_flit = storage[word_entry(local_index)];
 
   // Words of a packet this node does not take are skipped at one per clock.
-  assign local_ready    = (local_packets != '0) && (local_pending != '0);
-  assign local_valid    = local_ready && local_to_local && (local_scan || local_complete);
-  assign local_move     = local_ready && (local_to_local ? local_take : 1'b1);
+  assign local_ready = ((local_packets != '0) || local_early) && (local_pending != '0);
+  assign local_valid = local_ready && local_to_local && (local_scan || local_complete);
+  assign local_move = local_ready && (local_to_local ? local_take : 1'b1);
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -105,9 +105,11 @@ module tmb_ring_router
   assign forward_take = forward_valid && ((cmd_credits != '0) || cmd_credit_in_q) && !tail_wait;
 
   // SCAN TAIL ORDER
-  // The tail of a scan packet that this node takes leaves only after the local copy has delivered
-  // it. The root reads the idle flags once the tails are back, and the local copy can fall a whole
-  // buffer behind the forward copy while the scan unit has no free half.
+  // The tail of a scan packet that this node takes is forwarded in the clock its scan unit accepts
+  // it at the earliest, so it reaches the link a clock after that acceptance. The root reads the
+  // idle flags once the tails are back, and the local copy can fall a whole buffer behind the
+  // forward copy while the scan unit has no free half. The buffer starts the local copy of such a
+  // packet a word ahead, so a tail taken at once costs the forward copy nothing.
   localparam int TAIL_COUNT_BITS = 6;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,7 +124,7 @@ module tmb_ring_router
   logic [TAIL_COUNT_BITS-1:0] local_tails;
   logic [TAIL_COUNT_BITS-1:0] forward_tails;
   logic forward_gated;
-  logic local_tail_now;
+  logic local_tail_taken;
 
   assign forward_route = route_t'(forward_flit.data);
   assign forward_command = command_t'(forward_flit.data);
@@ -132,7 +134,7 @@ module tmb_ring_router
       : forward_scan_q;
   assign forward_gated = forward_valid && forward_flit.last && !forward_flit.first
       && forward_local_q && forward_scan;
-  assign tail_wait = forward_gated && (local_tails == forward_tails) && !local_tail_now;
+  assign tail_wait = forward_gated && (local_tails == forward_tails) && !local_tail_taken;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -231,12 +233,12 @@ module tmb_ring_router
     end
   end
 
-  assign local_tail_now = scan_load && local_flit.last;
+  assign local_tail_taken = local_scan_valid_q && local_scan.ready && local_scan_flit_q.last;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       local_tails <= '0;
-    end else if (local_tail_now) begin
+    end else if (local_tail_taken) begin
       local_tails <= local_tails + 1'b1;
     end
   end

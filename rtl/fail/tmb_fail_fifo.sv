@@ -30,7 +30,6 @@ module tmb_fail_fifo #(
 
   assign tail_next_slot = tail + 1'b1;
   assign read_index = head + read_offset;
-  assign read_data = storage[read_index];
 
   // POINTERS
   always_ff @(posedge clk) begin
@@ -45,14 +44,54 @@ module tmb_fail_fifo #(
     end
   end
 
-  // STORAGE
+  // WRITE STAGE
+  // Records are written one clock after their push from registered word enables, because the push
+  // count comes late from the compare and each enable drives a whole record. A read of a word still
+  // in the write stage is taken from the stage.
+  logic [DEPTH-1:0] write_enable;
+  logic [DEPTH-1:0] write_second;
+  logic [WIDTH-1:0] stage_first;
+  logic [WIDTH-1:0] stage_second;
+  logic [WIDTH-1:0] word_view[DEPTH];
+
   always_ff @(posedge clk) begin
-    if (push_count != 2'd0) begin
-      storage[tail] <= push_first;
-    end
-    if (push_count == 2'd2) begin
-      storage[tail_next_slot] <= push_second;
+    if (rst || flush) begin
+      write_enable <= '0;
+      write_second <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        write_enable[i] <= (push_count != 2'd0 && tail == INDEX_BITS'(i))
+            || (push_count == 2'd2 && tail_next_slot == INDEX_BITS'(i));
+        write_second[i] <= (push_count == 2'd2 && tail_next_slot == INDEX_BITS'(i));
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    stage_first  <= push_first;
+    stage_second <= push_second;
+  end
+
+  // STORAGE
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (write_enable[i]) begin
+        storage[i] <= write_second[i] ? stage_second : stage_first;
+      end
+    end
+  end
+
+  // READ PORT
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (write_enable[i]) begin
+        word_view[i] = write_second[i] ? stage_second : stage_first;
+      end else begin
+        word_view[i] = storage[i];
+      end
+    end
+  end
+
+  assign read_data = word_view[read_index];
 
 endmodule

@@ -58,6 +58,7 @@ module tmb_node
   logic [SLOTS-1:0] last_issue;
 
   tmb_ra_pkg::ra_summary_t [SLOTS-1:0] ra_summary;
+  logic [SLOTS-1:0] ra_intake_busy;
   tmb_ra_pkg::ra_result_e [SLOTS-1:0] ra_result;
   repair_t [SLOTS-1:0] ra_repair;
   logic [SLOTS-1:0][1:0] ra_rows_used;
@@ -162,21 +163,23 @@ module tmb_node
         .rst    (rst),
         .clear  (fail_ctrl.clear[s]),
         .cmp    (cmp[s]),
-        .summary(ra_summary[s])
+        .summary(ra_summary[s]),
+        .busy   (ra_intake_busy[s])
     );
   end
 
   tmb_ra_search ra_search (
-      .clk      (clk),
-      .rst      (rst),
-      .summary  (ra_summary),
-      .clear    (fail_ctrl.clear),
-      .run      (ra_run),
-      .busy     (ra_busy),
-      .result   (ra_result),
-      .repair   (ra_repair),
-      .rows_used(ra_rows_used),
-      .cols_used(ra_cols_used)
+      .clk        (clk),
+      .rst        (rst),
+      .summary    (ra_summary),
+      .intake_busy(ra_intake_busy),
+      .clear      (fail_ctrl.clear),
+      .run        (ra_run),
+      .busy       (ra_busy),
+      .result     (ra_result),
+      .repair     (ra_repair),
+      .rows_used  (ra_rows_used),
+      .cols_used  (ra_cols_used)
   );
 
   // REPAIR CHAIN STAGE

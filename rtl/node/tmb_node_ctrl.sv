@@ -639,6 +639,19 @@ module tmb_node_ctrl
     end
   end
 
+  // SCAN REPORT SNAPSHOT
+  // The unload goes on while the response words are issued, so a SCAN_READ answers from the report
+  // as it stood in its decode clock.
+  word_t [3:0] scan_snapshot;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scan_snapshot <= '0;
+    end else if (ctrl_state == CTRL_DECODE && request_opcode == OP_SCAN_READ) begin
+      scan_snapshot <= scan_report;
+    end
+  end
+
   // RESPONSE PAYLOAD
   logic [5:0] payload_index;
   word_t payload_word;
@@ -681,7 +694,7 @@ module tmb_node_ctrl
             default: payload_word = {14'd0, ra_read.col1, ra_read.col0};
           endcase
         end
-        OP_SCAN_READ: payload_word = scan_report[payload_index[1:0]];
+        OP_SCAN_READ: payload_word = scan_snapshot[payload_index[1:0]];
         OP_READ_FAIL: begin
           payload_word = {8'd0, verdict_dropped, verdict_fail_left, verdict_fail_returned};
         end

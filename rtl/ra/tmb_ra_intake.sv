@@ -11,10 +11,14 @@ module tmb_ra_intake
 
     tmb_cmp_if.capture cmp,
 
-    output ra_summary_t summary
+    output ra_summary_t summary,
+    output logic        busy      // a fail record not yet in the summary
 );
 
-  localparam int INDEX_BITS = $clog2(WIDTH);
+  localparam int GROUP_BITS = 16;
+  localparam int GROUP_INDEX_BITS = $clog2(GROUP_BITS);
+  localparam int GROUPS = (WIDTH + GROUP_BITS - 1) / GROUP_BITS;
+  localparam int GROUP_SELECT_BITS = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
   // FAILING COLUMNS OF ONE SYNDROME
   // Count is 0, 1, 2 or 3 for three or more; first and last are the lowest and highest failing bits.
@@ -25,21 +29,31 @@ module tmb_ra_intake
     logic [1:0]          spare;
   } syndrome_cells_t;
 
-  function automatic syndrome_cells_t decode_syndrome(logic [WIDTH+1:0] syndrome);
-    syndrome_cells_t cells;
-    logic [WIDTH-1:0] data;
-    logic [WIDTH-1:0] inner;
-    logic [INDEX_BITS-1:0] first;
-    logic [INDEX_BITS-1:0] last;
+  // The same for one group of 16 data columns
+  typedef struct packed {
+    logic [1:0]                  count;
+    logic [GROUP_INDEX_BITS-1:0] first;
+    logic [GROUP_INDEX_BITS-1:0] last;
+  } group_cells_t;
 
-    data  = syndrome[WIDTH-1:0];
+  typedef struct packed {
+    group_cells_t [GROUPS-1:0] groups;
+    logic [1:0]                spare;
+  } syndrome_groups_t;
+
+  function automatic group_cells_t decode_group(logic [GROUP_BITS-1:0] data);
+    group_cells_t cells;
+    logic [GROUP_BITS-1:0] inner;
+    logic [GROUP_INDEX_BITS-1:0] first;
+    logic [GROUP_INDEX_BITS-1:0] last;
+
     first = '0;
     last  = '0;
-    for (int b = WIDTH - 1; b >= 0; b--) begin
-      if (data[b]) first = INDEX_BITS'(b);
+    for (int b = GROUP_BITS - 1; b >= 0; b--) begin
+      if (data[b]) first = GROUP_INDEX_BITS'(b);
     end
-    for (int b = 0; b < WIDTH; b++) begin
-      if (data[b]) last = INDEX_BITS'(b);
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      if (data[b]) last = GROUP_INDEX_BITS'(b);
     end
 
     inner = data;
@@ -50,11 +64,85 @@ module tmb_ra_intake
     else if (first == last) cells.count = 2'd1;
     else if (inner == '0) cells.count = 2'd2;
     else cells.count = 2'd3;
-    cells.first = COL_BITS'(first);
-    cells.last  = COL_BITS'(last);
-    cells.spare = syndrome[WIDTH+1:WIDTH];
+    cells.first = first;
+    cells.last  = last;
     return cells;
   endfunction
+
+  function automatic syndrome_groups_t split_syndrome(logic [WIDTH+1:0] syndrome);
+    syndrome_groups_t split;
+    logic [GROUPS*GROUP_BITS-1:0] data;
+
+    data = (GROUPS * GROUP_BITS)'(syndrome[WIDTH-1:0]);
+    for (int g = 0; g < GROUPS; g++) begin
+      split.groups[g] = decode_group(data[g*GROUP_BITS+:GROUP_BITS]);
+    end
+    split.spare = syndrome[WIDTH+1:WIDTH];
+    return split;
+  endfunction
+
+  function automatic logic [1:0] saturating_sum(logic [1:0] a, logic [1:0] b);
+    logic [2:0] sum;
+    sum = 3'(a) + 3'(b);
+    return sum[2] ? 2'd3 : sum[1:0];
+  endfunction
+
+  // Count tree, then the lowest and highest failing group
+  function automatic syndrome_cells_t join_groups(syndrome_groups_t split);
+    syndrome_cells_t cells;
+    logic [GROUPS-1:0][1:0] counts;
+
+    for (int g = 0; g < GROUPS; g++) counts[g] = split.groups[g].count;
+    for (int step = 1; step < GROUPS; step = 2 * step) begin
+      for (int g = 0; g + step < GROUPS; g = g + 2 * step) begin
+        counts[g] = saturating_sum(counts[g], counts[g+step]);
+      end
+    end
+
+    cells.count = counts[0];
+    cells.first = '0;
+    cells.last  = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (split.groups[g].count != 2'd0) begin
+        cells.first = COL_BITS'({GROUP_SELECT_BITS'(g), split.groups[g].first});
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (split.groups[g].count != 2'd0) begin
+        cells.last = COL_BITS'({GROUP_SELECT_BITS'(g), split.groups[g].last});
+      end
+    end
+    cells.spare = split.spare;
+    return cells;
+  endfunction
+
+  // GROUP STAGE
+  // The syndrome is decoded over two clocks, by groups of columns and then across the groups,
+  // because a 146-bit decode does not fit one clock.
+  logic group_valid;
+  logic [ROW_BITS-1:0] group_row;
+  syndrome_groups_t group_main;
+  logic group_spare_valid;
+  logic group_spare_index;
+  syndrome_groups_t group_spare;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      group_valid <= 1'b0;
+      group_row <= '0;
+      group_main <= '0;
+      group_spare_valid <= 1'b0;
+      group_spare_index <= 1'b0;
+      group_spare <= '0;
+    end else begin
+      group_valid <= cmp.valid && (cmp.main_fail || (cmp.spare_valid && cmp.spare_fail));
+      group_row <= cmp.row;
+      group_main <= cmp.main_fail ? split_syndrome(cmp.main_syndrome[WIDTH+1:0]) : '0;
+      group_spare_valid <= cmp.valid && cmp.spare_valid && cmp.spare_fail;
+      group_spare_index <= cmp.row[0];
+      group_spare <= split_syndrome(cmp.spare_syndrome[WIDTH+1:0]);
+    end
+  end
 
   // DECODE STAGE
   logic stage_valid;
@@ -73,14 +161,16 @@ module tmb_ra_intake
       stage_spare_index <= 1'b0;
       stage_spare <= '0;
     end else begin
-      stage_valid <= cmp.valid && (cmp.main_fail || (cmp.spare_valid && cmp.spare_fail));
-      stage_row <= cmp.row;
-      stage_main <= cmp.main_fail ? decode_syndrome(cmp.main_syndrome[WIDTH+1:0]) : '0;
-      stage_spare_valid <= cmp.valid && cmp.spare_valid && cmp.spare_fail;
-      stage_spare_index <= cmp.row[0];
-      stage_spare <= decode_syndrome(cmp.spare_syndrome[WIDTH+1:0]);
+      stage_valid <= group_valid;
+      stage_row <= group_row;
+      stage_main <= join_groups(group_main);
+      stage_spare_valid <= group_spare_valid;
+      stage_spare_index <= group_spare_index;
+      stage_spare <= join_groups(group_spare);
     end
   end
+
+  assign busy = group_valid || stage_valid;
 
   // TABLE UPDATE
   // The whole update is one read-modify-write of the registered summary, so back-to-back fails on

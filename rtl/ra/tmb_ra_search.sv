@@ -8,8 +8,9 @@ module tmb_ra_search
     input logic rst,
 
     input  ra_summary_t [SLOTS-1:0] summary,
-    input  logic        [SLOTS-1:0] clear,    // result back to not run
-    input  logic        [SLOTS-1:0] run,      // RUN_RA on these arrays
+    input  logic        [SLOTS-1:0] intake_busy,  // fail records still on their way to summary
+    input  logic        [SLOTS-1:0] clear,        // result back to not run
+    input  logic        [SLOTS-1:0] run,          // RUN_RA on these arrays
     output logic                    busy,
 
     output ra_result_e [SLOTS-1:0]      result,
@@ -332,8 +333,10 @@ module tmb_ra_search
     end else begin
       pending <= (pending | run) & ~clear;
       unique case (state)
+        // An array is loaded only once its intake holds no fail record, so a RUN_RA right after
+        // DONE never misses the last fails of the run.
         SEARCH_IDLE: begin
-          if (pending != '0) begin
+          if (pending != '0 && !intake_busy[next_slot]) begin
             pending[next_slot] <= 1'b0;
             slot <= next_slot;
             entry <= '0;

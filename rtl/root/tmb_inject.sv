@@ -209,6 +209,13 @@ module tmb_inject
   logic  b_to_ring;
   logic  b_root_valid;
   logic  b_to_root;
+  logic  b_to_park;
+  logic  packet_park;
+  logic  park_start;
+  logic  park_valid;
+  logic  park_full;
+  logic  park_send;
+  logic  park_handover;
   logic  b_multicast;
   logic  ring_clear;
   logic  packet_ring;
@@ -222,29 +229,35 @@ module tmb_inject
   assign b_route = route_t'(b_flit.data);
   assign a_command = command_t'(a_flit.data);
   assign b_multicast = b_route.broadcast && !class_scan;
-  assign ring_clear = !root_busy && !root_claim;
+  assign ring_clear = !root_busy && !root_claim && !park_valid;
   assign scan_clear = ring_clear || capture_held;
   assign packet_clear = class_scan ? scan_clear : ring_clear;
+
+  // A SCAN_CAPTURE that meets a capture held by the root goes to the park
+  assign park_start = class_known && class_capture && capture_held && !park_valid;
 
   always_comb begin
     b_to_ring = 1'b0;
     b_root_valid = 1'b0;
+    b_to_park = 1'b0;
     alloc_valid = 1'b0;
     if (b_valid && b_flit.first) begin
       if (class_known && class_root) begin
-        b_root_valid = outstanding_zero;
+        b_to_park = park_start && outstanding_zero;
+        b_root_valid = outstanding_zero && !park_valid && !park_start;
       end else if (class_known && credit_ok && packet_clear) begin
         alloc_valid = b_multicast;
         b_to_ring   = !b_multicast || alloc_ready;
       end
     end else if (b_valid) begin
-      b_root_valid = !packet_ring;
+      b_to_park = packet_park;
+      b_root_valid = !packet_ring && !packet_park;
       b_to_ring = packet_ring && credit_ok;
     end
   end
 
   assign b_to_root = b_root_valid && root_ready;
-  assign b_leave = b_to_ring || b_to_root;
+  assign b_leave = b_to_ring || b_to_root || b_to_park;
   assign b_first_leave = b_leave && b_flit.first;
   assign a_to_b = a_valid && (!b_valid || b_leave);
 
@@ -257,6 +270,7 @@ module tmb_inject
     if (rst) begin
       b_valid <= 1'b0;
       packet_ring <= 1'b0;
+      packet_park <= 1'b0;
     end else begin
       if (a_to_b) begin
         b_valid <= 1'b1;
@@ -265,6 +279,7 @@ module tmb_inject
       end
       if (b_first_leave) begin
         packet_ring <= b_to_ring;
+        packet_park <= b_to_park;
       end
     end
   end
@@ -275,8 +290,49 @@ module tmb_inject
     end
   end
 
-  assign root_command.valid = b_root_valid;
-  assign root_command.flit  = b_flit;
+  // CAPTURE PARK
+  // One SCAN_CAPTURE waits here while the root holds another, so the scan data behind it keeps
+  // flowing. It has no payload, so the park holds its route and command flits only.
+  logic park_write_index;
+  logic park_read_index;
+  flit_t [HEADER_WORDS-1:0] park_flit;
+
+  assign park_send = park_full && outstanding_zero;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      park_valid <= 1'b0;
+      park_full <= 1'b0;
+      park_write_index <= 1'b0;
+      park_read_index <= 1'b0;
+    end else begin
+      if (b_to_park) begin
+        park_valid <= 1'b1;
+        park_write_index <= !b_flit.last;
+        if (b_flit.last) begin
+          park_full <= 1'b1;
+        end
+      end
+      if (park_send && root_ready) begin
+        park_read_index <= !park_flit[park_read_index].last;
+        if (park_flit[park_read_index].last) begin
+          park_valid <= 1'b0;
+          park_full  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_to_park) begin
+      park_flit[park_write_index] <= b_flit;
+    end
+  end
+
+  assign park_handover = park_send && root_ready && park_flit[park_read_index].first;
+
+  assign root_command.valid = park_send || b_root_valid;
+  assign root_command.flit  = park_send ? park_flit[park_read_index] : b_flit;
 
   // ROOT FENCE
   // Ring injection stays closed from a root command's first flit until the controller has
@@ -287,10 +343,11 @@ module tmb_inject
     if (rst) begin
       root_claim <= 1'b0;
       root_tail_sent <= 1'b0;
-    end else if (b_to_root && b_flit.first) begin
+    end else if ((b_to_root && b_flit.first) || park_handover) begin
       root_claim <= 1'b1;
       root_tail_sent <= 1'b0;
-    end else if (b_to_root && b_flit.last) begin
+    end else if ((b_to_root && b_flit.last) ||
+                 (park_send && root_ready && park_flit[park_read_index].last)) begin
       root_tail_sent <= 1'b1;
     end else if (root_claim && root_tail_sent && root_busy) begin
       root_claim <= 1'b0;
@@ -299,14 +356,16 @@ module tmb_inject
   end
 
   // CAPTURE PASSING
-  // Scan data may pass a SCAN_CAPTURE that the root holds. Scan packets come only from the
-  // parallel port, whose epoch is always zero, and have no response on the ring, so their epoch
-  // tag carries the count of captures handed over before them instead. Each node compares it with
-  // the strobes it has seen to tell which pattern a packet belongs to.
+  // Scan data may pass a SCAN_CAPTURE that the root holds or that waits in the park. Scan packets
+  // come only from the parallel port, whose epoch is always zero, and have no response on the
+  // ring, so their epoch tag carries the count of captures taken before them instead. Each node
+  // compares it with the strobes it has seen to tell which pattern a packet belongs to.
   logic   capture_handover;
+  logic   capture_parked;
   epoch_t capture_epoch;
 
   assign capture_handover = b_to_root && b_flit.first && class_capture;
+  assign capture_parked = b_to_park && b_flit.first;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -315,10 +374,12 @@ module tmb_inject
     end else begin
       if (b_to_root && b_flit.first) begin
         capture_held <= class_capture;
+      end else if (park_handover) begin
+        capture_held <= 1'b1;
       end else if (ring_clear) begin
         capture_held <= 1'b0;
       end
-      if (capture_handover) begin
+      if (capture_handover || capture_parked) begin
         capture_epoch <= capture_epoch + 1'b1;
       end
     end
@@ -376,16 +437,20 @@ module tmb_inject
   logic [SCAN_COUNT_BITS-1:0] scan_sent;
   logic [SCAN_COUNT_BITS-1:0] scan_returned;
   logic [SCAN_COUNT_BITS-1:0] scan_ahead;
+  logic [SCAN_COUNT_BITS-1:0] park_ahead;
+  logic [SCAN_COUNT_BITS-1:0] ring_ahead;
   logic return_tail;
   logic return_credit;
 
   assign return_tail = return_valid && return_last;
+  assign ring_ahead  = scan_sent - scan_returned - SCAN_COUNT_BITS'(return_tail);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       scan_sent <= '0;
       scan_returned <= '0;
       scan_ahead <= '0;
+      park_ahead <= '0;
       return_credit <= 1'b0;
     end else begin
       if (b_to_ring && b_flit.first && class_scan) begin
@@ -395,9 +460,16 @@ module tmb_inject
         scan_returned <= scan_returned + 1'b1;
       end
       if (capture_handover) begin
-        scan_ahead <= scan_sent - scan_returned - SCAN_COUNT_BITS'(return_tail);
+        scan_ahead <= ring_ahead;
+      end else if (park_handover) begin
+        scan_ahead <= park_ahead - SCAN_COUNT_BITS'(return_tail && park_ahead != '0);
       end else if (return_tail && scan_ahead != '0) begin
         scan_ahead <= scan_ahead - 1'b1;
+      end
+      if (capture_parked) begin
+        park_ahead <= ring_ahead;
+      end else if (return_tail && park_ahead != '0) begin
+        park_ahead <= park_ahead - 1'b1;
       end
       return_credit <= return_valid;
     end

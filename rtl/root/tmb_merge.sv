@@ -32,6 +32,7 @@ module tmb_merge
 
   localparam int FLIT_BITS = $bits(flit_t);
   localparam int PART_WORD_BITS = 2;
+  localparam int HALF_BITS = WORD_BITS / 2;
   localparam int EMIT_WORD_BITS = 3;
   localparam logic [EMIT_WORD_BITS-1:0] EMIT_LAST = 3'd4;
   localparam len_t MERGED_LENGTH = 9'd3;
@@ -149,6 +150,7 @@ module tmb_merge
   logic [INDEX_BITS-1:0] a_index;
   logic a_to_b;
   logic expect_command;
+  logic [ENTRIES-1:0] free_mask;
 
   assign fifo_pop = !fifo_empty && (!a_valid || a_to_b);
 
@@ -162,10 +164,13 @@ module tmb_merge
         a_valid <= 1'b1;
         expect_command <= fifo_flit.first;
         if (expect_command) begin
-          a_hit <= |lookup_match;
+          a_hit <= |(lookup_match & ~free_mask);
         end
       end else if (a_to_b) begin
         a_valid <= 1'b0;
+      end
+      if (!(fifo_pop && expect_command) && free_mask[a_index]) begin
+        a_hit <= 1'b0;
       end
     end
   end
@@ -244,34 +249,53 @@ module tmb_merge
   logic [OPCODE_BITS-1:0] part_opcode;
   logic part_error;
   word_t part_flags;
-  word_t part_count;
+  logic [HALF_BITS:0] part_low;  // lower half of the sum, with its carry
+  logic [HALF_BITS-1:0] part_high;  // upper half of the sum, without that carry
   logic [PART_WORD_BITS-1:0] part_word;  // words after the route word, saturating
+  logic part_live;
   logic commit;
+  logic commit_take;
 
+  // A part whose entry is freed before its commit, that comes from a node outside the mask or that
+  // repeats a node's answer is dropped. The ring never sends one, but a stray part must neither
+  // land in the next multicast of its entry nor keep an entry from completing.
   always_ff @(posedge clk) begin
     if (rst) begin
       commit <= 1'b0;
+      part_live <= 1'b0;
     end else begin
       commit <= part_rest && b_flit.last;
+      if (part_first) begin
+        part_live <= !free_mask[a_index];
+      end else if (free_mask[part_index]) begin
+        part_live <= 1'b0;
+      end
     end
   end
 
+  // The entry's total is read at the command word and the count is added to it in halves in its own
+  // clock, so the commit only adds the carry into the upper half. The previous part's commit has
+  // always been written by the command word.
   always_ff @(posedge clk) begin
     if (part_first) begin
       part_index <= a_index;
       part_node  <= b_route.dest[NODE_BITS-1:0];
       part_slots <= b_route.slot_mask;
       part_flags <= '0;
-      part_count <= '0;
       part_word  <= '0;
     end else if (part_rest) begin
       unique case (part_word)
         2'd0: begin
           part_opcode <= b_command.opcode;
           part_error  <= (b_command.status != ST_OK);
+          part_low    <= {1'b0, entry[part_index].total[HALF_BITS-1:0]};
+          part_high   <= entry[part_index].total[WORD_BITS-1:HALF_BITS];
         end
         2'd1: part_flags <= b_flit.data;
-        2'd2: part_count <= b_flit.data;
+        2'd2: begin
+          part_low  <= part_low[HALF_BITS-1:0] + (HALF_BITS + 1)'(b_flit.data[HALF_BITS-1:0]);
+          part_high <= part_high + b_flit.data[WORD_BITS-1:HALF_BITS];
+        end
         default: ;
       endcase
       if (part_word != '1) begin
@@ -344,6 +368,9 @@ module tmb_merge
   assign commit_bit = NODE_MASK_BITS'(1) << part_node;
   assign commit_responders = commit_entry.responders | commit_bit;
   assign emit_free = emit_go && (emit_word == EMIT_LAST);
+  assign free_mask = emit_free ? (ENTRIES'(1) << emit_index) : '0;
+  assign commit_take = commit && part_live && entry_valid[part_index] && !entry_complete[part_index]
+      && ((commit_entry.expected & commit_bit) != '0) && ((commit_entry.responders & commit_bit) == '0);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -354,7 +381,7 @@ module tmb_merge
         entry_valid[free_index] <= 1'b1;
         entry_complete[free_index] <= 1'b0;
       end
-      if (commit) begin
+      if (commit_take) begin
         entry_complete[part_index] <= (commit_responders == commit_entry.expected);
       end
       if (emit_free) begin
@@ -377,7 +404,7 @@ module tmb_merge
       entry[free_index].flags <= '0;
       entry[free_index].total <= '0;
     end
-    if (commit) begin
+    if (commit_take) begin
       if (commit_entry.responders == '0) begin
         entry[part_index].opcode <= part_opcode;
         entry[part_index].slot_mask <= part_slots;
@@ -387,7 +414,9 @@ module tmb_merge
         entry[part_index].errors <= commit_entry.errors | commit_bit;
       end
       entry[part_index].flags <= commit_entry.flags | part_flags;
-      entry[part_index].total <= commit_entry.total + part_count;
+      entry[part_index].total <= {
+        part_high + HALF_BITS'(part_low[HALF_BITS]), part_low[HALF_BITS-1:0]
+      };
     end
   end
 

@@ -29,10 +29,8 @@ module tmb_power_sched
     output logic [     ARRAYS-1:0] waiting
 );
 
-  localparam int LEVELS = $clog2(ARRAYS);
   localparam int SUM_BITS = WEIGHT_BITS + 1;
   localparam int RANKS_PER_WORD = 4;
-  localparam int EARLY_LEVELS = (LEVELS < 3) ? LEVELS : 3;  // levels compared a clock ahead
 
   typedef logic [WEIGHT_BITS-1:0] weight_t;
   typedef logic [RANK_BITS-1:0] rank_t;
@@ -150,84 +148,31 @@ module tmb_power_sched
   assign grant = grant_pulse;
 
   // Minimum rank over the candidates, ties to the lower array index
-  // The lower levels compare ranks a clock ahead for every pair of arrays that can meet there, and
-  // the winners below select the result. This keeps rank comparators off the one-clock pick path at
-  // a cost of ARRAYS x 2^(level-2) flops per early level.
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int NODES_AT_LEVEL = ARRAYS >> level;
-    logic [NODES_AT_LEVEL-1:0] node_valid;
-    rank_t node_rank[NODES_AT_LEVEL];
-    logic [ARRAY_BITS-1:0] node_index[NODES_AT_LEVEL];
+  // Every pair of arrays is compared a clock ahead, from the ranks of the next clock, so the pick is
+  // one AND over the other candidates per array. A tree of rank comparisons behind the fit check
+  // did not fit one clock with 64 arrays.
+  logic [ARRAYS-1:0] beats[ARRAYS];  // a is picked over b when both are candidates
 
-    if (level == 0) begin : g_leaf
-      for (genvar a = 0; a < ARRAYS; a++) begin : g_array
-        assign node_valid[a] = candidate[a];
-        assign node_rank[a]  = rank[a];
-        assign node_index[a] = ARRAY_BITS'(a);
+  for (genvar a = 0; a < ARRAYS; a++) begin : g_beats
+    assign beats[a][a] = 1'b1;
+
+    for (genvar b = a + 1; b < ARRAYS; b++) begin : g_pair
+      logic lower_first;
+
+      always_ff @(posedge clk) begin
+        lower_first <= rank_next[a] <= rank_next[b];
       end
-    end else begin : g_node
-      localparam int HALF = 1 << (level - 1);
-      logic [NODES_AT_LEVEL-1:0] node_right;
 
-      for (genvar n = 0; n < NODES_AT_LEVEL; n++) begin : g_pair
-        logic right_better;
-
-        if (level <= EARLY_LEVELS) begin : g_early
-          logic [HALF*HALF-1:0] better_table;  // right array i beats left array j at HALF*i+j
-
-          always_ff @(posedge clk) begin
-            for (int i = 0; i < HALF; i++) begin
-              for (int j = 0; j < HALF; j++) begin
-                better_table[HALF*i+j] <= rank_next[2*HALF*n+HALF+i] < rank_next[2*HALF*n+j];
-              end
-            end
-          end
-
-          if (level == 1) begin : g_single
-            assign right_better = better_table[0];
-          end else begin : g_select
-            logic [2*level-3:0] table_index;
-            assign table_index = {
-              g_level[level-1].node_index[2*n+1][level-2:0],
-              g_level[level-1].node_index[2*n][level-2:0]
-            };
-            assign right_better = better_table[table_index];
-          end
-        end else begin : g_late
-          assign right_better = g_level[level-1].node_rank[2*n+1] < g_level[level-1].node_rank[2*n];
-        end
-
-        assign node_right[n] = g_level[level-1].node_valid[2*n+1] &&
-            (!g_level[level-1].node_valid[2*n] || right_better);
-        assign node_valid[n] = g_level[level-1].node_valid[2*n] ||
-            g_level[level-1].node_valid[2*n+1];
-        assign node_rank[n] = node_right[n] ? g_level[level-1].node_rank[2*n+1] :
-            g_level[level-1].node_rank[2*n];
-        assign node_index[n] = node_right[n] ? g_level[level-1].node_index[2*n+1] :
-            g_level[level-1].node_index[2*n];
-      end
+      assign beats[a][b] = lower_first;
+      assign beats[b][a] = !lower_first;
     end
   end
 
-  assign pick_valid = g_level[LEVELS].node_valid[0];
-
-  // Grant vector from the choices along each array's path, so no index decode follows the root
   for (genvar a = 0; a < ARRAYS; a++) begin : g_pick
-    logic [LEVELS-1:0] on_path;
-    for (genvar level = 1; level <= LEVELS; level++) begin : g_step
-      localparam bit RIGHT_SIDE = ((a >> (level - 1)) % 2) == 1;
-      assign on_path[level-1] = g_level[level].g_node.node_right[a>>level] == RIGHT_SIDE;
-    end
-    assign pick_onehot[a] = pick_valid && (&on_path);
+    assign pick_onehot[a] = candidate[a] && ((beats[a] | ~candidate) == '1);
   end
 
-  // The winner's rank and index are not needed past the tree
-  // verilator lint_off UNUSEDSIGNAL
-  rank_t pick_rank;
-  logic [ARRAY_BITS-1:0] pick_index;
-  assign pick_rank  = g_level[LEVELS].node_rank[0];
-  assign pick_index = g_level[LEVELS].node_index[0];
-  // verilator lint_on UNUSEDSIGNAL
+  assign pick_valid = candidate != '0;
 
   // BUDGET WRITES
   // A write waits for a phase 1 clock with every release applied, so used is exact, and that clock

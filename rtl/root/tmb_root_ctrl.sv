@@ -83,6 +83,7 @@ module tmb_root_ctrl
   seq_t request_seq;
   word_t [IDLE_WORDS-1:0] idle_words;
   logic [WEIGHT_BITS-1:0] budget_request;
+  logic budget_valid;  // one payload word with reserved bits 31:16 clear
   word_t fuse_request_word;
   logic in_take;
   logic [INDEX_BITS-1:0] payload_index;
@@ -136,13 +137,17 @@ module tmb_root_ctrl
     if (rst) begin
       idle_words <= '0;
       budget_request <= '0;
+      budget_valid <= 1'b0;
       fuse_request_word <= '0;
-    end else if (in_take && !command.flit.first && in_index >= INDEX_BITS'(HEADER_WORDS)) begin
+    end else if (in_take && command.flit.first) begin
+      budget_valid <= 1'b0;
+    end else if (in_take && in_index >= INDEX_BITS'(HEADER_WORDS)) begin
       if (payload_index < INDEX_BITS'(IDLE_WORDS)) begin
         idle_words[payload_index[0]] <= command.flit.data;
       end
       if (payload_index == '0) begin
         budget_request <= command.flit.data[WEIGHT_BITS-1:0];
+        budget_valid <= command.flit.data[WORD_BITS-1:WEIGHT_BITS] == '0;
         fuse_request_word <= command.flit.data;
       end
     end
@@ -232,7 +237,7 @@ module tmb_root_ctrl
   assign repair_address = fuse_request_word[FUSE_ADDR_BITS-1:0];
 
   assign respond_start = ((state == ROOT_EXECUTE) &&
-                          !(request_opcode == OP_SET_BUDGET && request_length != '0) &&
+                          !(request_opcode == OP_SET_BUDGET && budget_valid) &&
                           !(repair_opcode_match && !repair_refused) &&
                           !(request_opcode == OP_SCAN_CAPTURE)) ||
       ((state == ROOT_SCAN) && scan_settled) ||
@@ -294,7 +299,7 @@ module tmb_root_ctrl
             end
             OP_SET_BUDGET: begin
               response_length <= LEN_BITS'(1);
-              if (request_length == '0) begin
+              if (!budget_valid) begin
                 response_status <= ST_PARAM_ERROR;
               end else begin
                 budget_write <= 1'b1;

@@ -39,6 +39,11 @@ module tmb_scan_node
   localparam int NODE_WORD = (NODE_ID * CHAINS_PER_NODE) / WORD_BITS;
   localparam int NODE_SHIFT = (NODE_ID * CHAINS_PER_NODE) % WORD_BITS;
   localparam int COUNT_BITS = 16;
+  localparam int SHIFT_PHASES = 4;
+  // A node takes one entry per vector, so with a vector of at least SHIFT_PHASES words its slice
+  // of a packet arrives no faster than the engine shifts. The next packet may then fill the half
+  // that is shifting, behind the engine.
+  localparam bit FILL_BEHIND = VECTOR_WORDS >= SHIFT_PHASES;
   localparam logic [31:0] MISR_TAPS = 32'h0040_0007;  // x^22 + x^2 + x + 1 below x^32
 
   typedef logic [CHAINS_PER_NODE-1:0] slice_t;
@@ -116,7 +121,8 @@ module tmb_scan_node
   logic take_slice;
   slice_t flit_slice;
 
-  assign fill_free = slot_state[fill_slot] == SLOT_EMPTY || slot_state[fill_slot] == SLOT_FILLING;
+  assign fill_free = slot_state[fill_slot] == SLOT_EMPTY || slot_state[fill_slot] == SLOT_FILLING ||
+      (FILL_BEHIND && slot_state[fill_slot] == SLOT_SHIFTING);
   assign scan_flits.ready = !rst && (!scan_flits.flit.first || fill_free);
   assign accept = scan_flits.valid && scan_flits.ready;
 
@@ -133,6 +139,7 @@ module tmb_scan_node
   // Engine side of the slots
   logic release_slot;
   logic start_shift;
+  logic start_slot;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -175,11 +182,11 @@ module tmb_scan_node
       end
 
       // Shift side
-      if (start_shift) begin
-        slot_state[shift_slot] <= SLOT_SHIFTING;
-      end
       if (release_slot) begin
         slot_state[shift_slot] <= SLOT_EMPTY;
+      end
+      if (start_shift) begin
+        slot_state[start_slot] <= SLOT_SHIFTING;
       end
     end
   end
@@ -205,6 +212,8 @@ module tmb_scan_node
   logic step_last;
   logic gate_enable;
   logic [ENTRY_BITS-1:0] shift_count;
+  logic engine_free;
+  logic engine_quiet;
 
   // Step state carried to the MISR and compare phases
   logic step_unload;
@@ -213,17 +222,24 @@ module tmb_scan_node
   slice_t step_out;
   logic [15:0] unload_left;
 
-  assign shift_count = slot_count[shift_slot];
-  assign shift_ready = slot_state[shift_slot] == SLOT_READY && !slot_late[shift_slot];
+  // The engine goes from the end of a shift or capture straight into the next ready packet, so
+  // back-to-back packets and a capture followed by the next pattern lose no clock.
+  assign engine_quiet = engine_state == ENGINE_SHIFT && phase == 2'd3 && step_last;
+  assign engine_free = engine_state == ENGINE_IDLE || engine_quiet ||
+      (engine_state == ENGINE_CAPTURE && phase == 2'd3 && pulses_left <= 4'd1);
+  assign start_slot = (engine_state == ENGINE_SHIFT) ? !shift_slot : shift_slot;
+  assign shift_ready = slot_state[start_slot] == SLOT_READY && !slot_late[start_slot];
   assign capture_go = engine_state == ENGINE_IDLE && (capture_pending || capture_strobe);
-  assign start_shift = engine_state == ENGINE_IDLE && !capture_go && shift_ready;
+  assign start_shift = engine_free && !capture_pending && !capture_strobe && shift_ready;
 
   // In compare mode a stimulus entry is followed by its expected entry. A packet with an odd
   // number of vectors shifts its last stimulus without a compare.
   assign shift_next = shift_index + ((compare_mode && shift_index + 1'b1 < shift_count) ?
       ENTRY_BITS'(2) : ENTRY_BITS'(1));
   assign step_last = shift_next >= shift_count;
-  assign release_slot = engine_state == ENGINE_SHIFT && phase == 2'd3 && step_last;
+  // A half that the next packet has started to fill behind the engine is not released
+  assign release_slot = engine_quiet && slot_state[shift_slot] == SLOT_SHIFTING &&
+      !(take_first && fill_slot == shift_slot);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -231,6 +247,7 @@ module tmb_scan_node
       phase <= '0;
       shift_index <= '0;
       shift_slot <= 1'b0;
+      shift_count <= '0;
       pulses_left <= '0;
       capture_pending <= 1'b0;
       gate_enable <= 1'b0;
@@ -246,15 +263,18 @@ module tmb_scan_node
       end
 
       unique case (engine_state)
+        // The first capture pulse starts in the clock of the strobe
         ENGINE_IDLE: begin
           phase <= '0;
           if (capture_go) begin
             capture_pending <= 1'b0;
             engine_state <= ENGINE_CAPTURE;
             pulses_left <= capture_count;
+            phase <= 2'd1;
+            gate_enable <= 1'b1;
+            scan_enable <= 1'b0;
           end else if (start_shift) begin
             engine_state <= ENGINE_SHIFT;
-            shift_index  <= '0;
           end
         end
 
@@ -275,7 +295,7 @@ module tmb_scan_node
             default: begin
               shift_index <= shift_next;
               if (step_last) begin
-                engine_state <= ENGINE_IDLE;
+                engine_state <= start_shift ? ENGINE_SHIFT : ENGINE_IDLE;
                 shift_slot   <= !shift_slot;
               end
             end
@@ -294,13 +314,18 @@ module tmb_scan_node
             default: begin
               pulses_left <= pulses_left - 1'b1;
               if (pulses_left <= 4'd1) begin
-                engine_state <= ENGINE_IDLE;
+                engine_state <= start_shift ? ENGINE_SHIFT : ENGINE_IDLE;
                 unload_left  <= chain_length;
               end
             end
           endcase
         end
       endcase
+
+      if (start_shift) begin
+        shift_index <= '0;
+        shift_count <= slot_count[start_slot];
+      end
 
       if (config_write) begin
         unload_left <= '0;
@@ -377,13 +402,16 @@ module tmb_scan_node
 
   // IDLE FLAG
   // Packets of the next pattern do not keep the node busy, so the capture ahead of them can go.
+  // The flag rises in the last clock of the final shift, whose scan clock edge has passed.
   logic [1:0] slot_busy;
   logic flit_due;
 
-  assign slot_busy[0] = slot_state[0] != SLOT_EMPTY && !slot_late[0];
-  assign slot_busy[1] = slot_state[1] != SLOT_EMPTY && !slot_late[1];
+  assign slot_busy[0] = (slot_state[0] == SLOT_FILLING || slot_state[0] == SLOT_READY) &&
+      !slot_late[0];
+  assign slot_busy[1] = (slot_state[1] == SLOT_FILLING || slot_state[1] == SLOT_READY) &&
+      !slot_late[1];
   assign flit_due = scan_flits.valid && scan_flits.flit.epoch == strobe_epoch;
-  assign scan_idle = engine_state == ENGINE_IDLE && !capture_pending && !capture_strobe &&
-      slot_busy == '0 && !flit_due;
+  assign scan_idle = (engine_state == ENGINE_IDLE || engine_quiet) && !capture_pending &&
+      !capture_strobe && slot_busy == '0 && !flit_due;
 
 endmodule
