@@ -1,1 +1,2 @@
 rtl/sva/tmb_framer_checker.sv
+rtl/sva/tmb_framer_cover.sv

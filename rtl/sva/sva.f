@@ -9,3 +9,4 @@ rtl/sva/tmb_fifo_checker.sv
 -f rtl/sva/ra_sva.f
 -f rtl/sva/repair_sva.f
 -f rtl/sva/scan_sva.f
+rtl/sva/tmb_top_cover.sv

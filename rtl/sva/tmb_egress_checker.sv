@@ -76,15 +76,17 @@ module tmb_egress_checker
 
     // OUTPUT STREAM
     assert property (@(posedge clk) disable iff (rst)
-        out_valid[p] && !out_ready[p] && !port_flush[p] |=> out_valid[p]
+        out_valid[p] && !out_ready[p] && !port_flush[p] |=> port_flush[p] || out_valid[p]
         && $stable(
         out_data[p]
     ))
     else $error("tmb_egress: port %0d output word dropped or changed while waiting", p);
 
     // RESERVATION REQUESTS
+    // The framer drops its request in the clock the port reset reaches both, so a flush in the
+    // following clock ends the hold as well
     assert property (@(posedge clk) disable iff (rst)
-        reserve_request[p] && !reserve_grant[p] && !port_flush[p] |=> reserve_request[p]
+        reserve_request[p] && !reserve_grant[p] && !port_flush[p] |=> port_flush[p] || reserve_request[p]
         && $stable(
         reserve_words[p]
     ))

@@ -1,7 +1,9 @@
 // Handshake, framing and packet-integrity properties of tmb_framer.
 module tmb_framer_checker
   import tmb_pkg::*;
+  import tmb_build_pkg::*;
 #(
+    parameter port_e PORT = PORT_PARALLEL,
     parameter int STORE_DEPTH = 2 * (HEADER_WORDS + MAX_CMD_PAYLOAD),
     localparam int STORE_COUNT_BITS = $clog2(STORE_DEPTH + 1)
 ) (
@@ -10,7 +12,10 @@ module tmb_framer_checker
     input logic port_reset,
 
     // PORTS
-    input logic        in_ready,
+    input logic               in_valid,
+    input word_t              in_data,
+    input logic               in_ready,
+    input idle_config_t       idle_config,
     input logic        out_valid,
     input logic        out_ready,
     input flit_t       out_flit,
@@ -137,6 +142,330 @@ module tmb_framer_checker
       error_valid |-> (error_flit.first == !error_second) && (error_flit.last == error_second))
   else $error("tmb_framer: error response is not two flits");
 
+  // REFERENCE PARSE
+  // The accepted words are parsed again by the packet rules, and every packet that leaves must be
+  // the next one that this parse accepted, word for word, with its verdict. Words are kept by their
+  // accept number in a ring far larger than anything the framer can hold back.
+  localparam int HISTORY = 4096;
+  localparam int HISTORY_BITS = $clog2(HISTORY);
+  localparam int EXPECTED = STORE_DEPTH / HEADER_WORDS + 2;  // store full of empty packets
+  localparam logic [31:0] POLY = 32'hEDB8_8320;
+
+  typedef enum logic [2:0] {
+    P_HUNT,
+    P_ROUTE,
+    P_COMMAND,
+    P_PAYLOAD,
+    P_CRC
+  } parse_e;
+
+  typedef enum logic [1:0] {
+    R_PENDING,
+    R_PASS,
+    R_FAIL,
+    R_ABORT
+  } result_e;
+
+  typedef struct packed {
+    logic [31:0] start;  // accept number of the route word
+    logic [9:0]  words;  // route, command and payload
+    logic        scan;
+    result_e     result;
+  } expected_t;
+
+  function automatic logic [31:0] crc_next(logic [31:0] crc_in, word_t data);
+    logic [31:0] value;
+    value = crc_in;
+    for (int index = 0; index < WORD_BITS; index++) begin
+      if (value[0] ^ data[index]) begin
+        value = (value >> 1) ^ POLY;
+      end else begin
+        value = value >> 1;
+      end
+    end
+    return value;
+  endfunction
+
+  // Each rule reads only a few fields of the words
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic header_passes(route_t route_word, command_t command_word);
+    opcode_info_t info;
+    info = opcode_info(command_word.opcode);
+    if (route_word.reserved != '0 || command_word.reserved != '0 || command_word.status != '0) begin
+      return 1'b0;
+    end
+    if (command_word.opcode[OPCODE_BITS-1] || !info.known ||
+        command_word.length > info.max_payload) begin
+      return 1'b0;
+    end
+    if (info.scan_data && (command_word.length == '0 ||
+                           (int'(command_word.length) % VECTOR_WORDS) != 0)) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic address_passes(route_t route_word, command_t command_word);
+    opcode_info_t info;
+    logic slots;
+    logic [NODE_MASK_BITS-1:0] present;
+    info = opcode_info(command_word.opcode);
+    present = NODE_MASK_BITS'((1 << NODES) - 1);
+    unique case (info.slot_rule)
+      SLOTS_ANY: slots = route_word.slot_mask != '0;
+      SLOTS_ONE: slots = ($countones(route_word.slot_mask) == 1);
+      default:   slots = route_word.slot_mask == '0;
+    endcase
+    if (!slots || (info.scan_data && PORT == PORT_TAP)) begin
+      return 1'b0;
+    end
+    if (info.root) begin
+      return !route_word.broadcast && route_word.dest == DEST_ROOT &&
+          route_word.node_mask == '0 && route_word.slot_mask == '0;
+    end
+    if (route_word.broadcast) begin
+      return info.multicast_ok && route_word.dest == '0 && route_word.node_mask != '0 &&
+          (route_word.node_mask & ~present) == '0;
+    end
+    return route_word.dest != DEST_ROOT && int'(route_word.dest) < NODES &&
+        route_word.node_mask == '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  word_t                  history                           [HISTORY];
+  logic      [      31:0] accepts;
+  logic                   accept;
+  parse_e                 parse;
+  route_t                 ref_route;
+  command_t               ref_command;
+  logic      [      31:0] ref_crc;
+  len_t                   ref_remaining;
+  logic      [      31:0] route_number;
+  seq_t                   ref_seq;
+  logic                   scan_forwarded;  // the open scan packet has an expected entry
+  logic      [IDLE_BITS-1:0] ref_idle_count;
+  logic                   ref_idle;
+  logic                   ref_timeout;
+  expected_t              expected                          [EXPECTED];
+  int                     expected_count;
+  logic                   ref_push;
+  expected_t              push_entry;
+  logic                   set_open_result;
+  result_e                open_result;
+  logic                   ref_pop;
+  logic                   keep_head;
+  logic      [       9:0] out_offset;
+  expected_t              head;
+  word_t                  head_word;
+  command_t               in_command;
+
+  assign accept = in_valid && in_ready;
+  assign in_command = command_t'(in_data);
+  assign head = expected[0];
+  assign head_word = history[HISTORY_BITS'(head.start+32'(out_offset))];
+
+  assign ref_idle = (parse != P_HUNT) && in_ready && !in_valid;
+  assign ref_timeout = ref_idle && (ref_idle_count >= idle_config.limit) &&
+      ((ref_command.opcode == OP_SCAN_DATA && (parse == P_PAYLOAD || parse == P_CRC)) ?
+       idle_config.scan_enable : idle_config.command_enable);
+
+  always_comb begin
+    ref_push = 1'b0;
+    push_entry = '0;
+    set_open_result = 1'b0;
+    open_result = R_PENDING;
+    if (parse == P_COMMAND && accept) begin
+      if (header_passes(ref_route, in_command) && opcode_info(in_command.opcode).scan_data &&
+          in_command.seq == ref_seq && address_passes(ref_route, in_command)) begin
+        ref_push = 1'b1;
+        push_entry = '{
+            start: route_number,
+            words: 10'd2 + 10'(in_command.length),
+            scan: 1'b1,
+            result: R_PENDING
+        };
+      end
+    end
+    if (parse == P_CRC && accept) begin
+      if (scan_forwarded) begin
+        set_open_result = 1'b1;
+        open_result = (in_data == ~ref_crc) ? R_PASS : R_FAIL;
+      end else if (ref_command.opcode != OP_SCAN_DATA && in_data == ~ref_crc &&
+                   ref_command.seq == ref_seq && address_passes(ref_route, ref_command)) begin
+        ref_push = 1'b1;
+        push_entry = '{
+            start: route_number,
+            words: 10'd2 + 10'(ref_command.length),
+            scan: 1'b0,
+            result: R_PASS
+        };
+      end
+    end
+    if (ref_timeout && scan_forwarded) begin
+      set_open_result = 1'b1;
+      open_result = R_ABORT;
+    end
+  end
+
+  assign ref_pop = out_fire && out_flit.last;
+  assign keep_head = (out_open || (out_fire && out_flit.first)) && !ref_pop;
+
+  // Parse state
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      history[HISTORY_BITS'(accepts)] <= in_data;
+    end
+    if (rst) begin
+      accepts <= '0;
+    end else if (accept) begin
+      accepts <= accepts + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || port_reset) begin
+      parse <= P_HUNT;
+      ref_seq <= '0;
+      scan_forwarded <= 1'b0;
+      ref_idle_count <= '0;
+      ref_command <= '0;
+    end else begin
+      if (accept || parse == P_HUNT) begin
+        ref_idle_count <= '0;
+      end else if (ref_idle && ref_idle_count != '1) begin
+        ref_idle_count <= ref_idle_count + 1'b1;
+      end
+
+      if (ref_timeout) begin
+        parse <= P_HUNT;
+        scan_forwarded <= 1'b0;
+        ref_command <= '0;
+      end else if (accept) begin
+        unique case (parse)
+          P_HUNT: begin
+            if (in_data == SYNC_WORD) begin
+              parse <= P_ROUTE;
+            end
+          end
+          P_ROUTE: begin
+            ref_route <= route_t'(in_data);
+            route_number <= accepts;
+            ref_crc <= crc_next(32'hFFFF_FFFF, in_data);
+            parse <= P_COMMAND;
+          end
+          P_COMMAND: begin
+            ref_command <= in_command;
+            ref_crc <= crc_next(ref_crc, in_data);
+            ref_remaining <= in_command.length;
+            scan_forwarded <= ref_push;
+            if (!header_passes(ref_route, in_command)) begin
+              // Hunt again from the word after the false sync
+              ref_command <= '0;
+              if (word_t'(ref_route) == SYNC_WORD) begin
+                ref_route <= route_t'(in_data);
+                route_number <= accepts;
+                ref_crc <= crc_next(32'hFFFF_FFFF, in_data);
+                parse <= P_COMMAND;
+              end else if (in_data == SYNC_WORD) begin
+                parse <= P_ROUTE;
+              end else begin
+                parse <= P_HUNT;
+              end
+            end else begin
+              parse <= (in_command.length == '0) ? P_CRC : P_PAYLOAD;
+            end
+          end
+          P_PAYLOAD: begin
+            ref_crc <= crc_next(ref_crc, in_data);
+            ref_remaining <= ref_remaining - 1'b1;
+            if (ref_remaining == len_t'(1)) begin
+              parse <= P_CRC;
+            end
+          end
+          default: begin
+            parse <= P_HUNT;
+            scan_forwarded <= 1'b0;
+            ref_command <= '0;
+            if ((ref_command.opcode == OP_SCAN_DATA) ? (in_data == ~ref_crc && scan_forwarded) :
+                ref_push) begin
+              ref_seq <= ref_seq + 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Expected packets. A port reset drops every one except a packet already leaving, and a scan
+  // packet still arriving then ends aborted.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      expected_count <= 0;
+    end else begin
+      if (set_open_result && !port_reset && expected_count > 0) begin
+        expected[expected_count-1].result <= open_result;
+      end
+
+      if (port_reset) begin
+        expected_count <= keep_head ? 1 : 0;
+        if (scan_forwarded && keep_head && expected_count == 1) begin
+          expected[0].result <= R_ABORT;
+        end
+      end else if (ref_pop) begin
+        for (int index = 0; index < EXPECTED - 1; index++) begin
+          expected[index] <= expected[index+1];
+        end
+        if (set_open_result && expected_count >= 2) begin
+          expected[expected_count-2].result <= open_result;
+        end
+        if (ref_push && expected_count > 0) begin
+          expected[expected_count-1] <= push_entry;
+        end
+        expected_count <= expected_count + int'(ref_push) - 1;
+      end else if (ref_push && expected_count < EXPECTED) begin
+        expected[expected_count] <= push_entry;
+        expected_count <= expected_count + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_offset <= '0;
+    end else if (out_fire) begin
+      out_offset <= out_flit.last ? '0 : out_offset + 1'b1;
+    end
+  end
+
+  // The reference itself must keep up, or the match below means nothing
+  assert property (@(posedge clk) disable iff (rst) !(ref_push && !ref_pop && expected_count == EXPECTED))
+  else $error("tmb_framer: more than %0d packets accepted and not yet sent", EXPECTED);
+
+  assert property (@(posedge clk) disable iff (rst)
+      expected_count == 0 || (accepts - head.start) < 32'(HISTORY))
+  else $error("tmb_framer: reference history overrun by the oldest expected packet");
+
+  // WORD FOR WORD
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> expected_count != 0 && out_offset < head.words && out_flit.data == head_word)
+  else $error("tmb_framer: packet word %0d differs from the reference parse", out_offset);
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_flit.last && head.scan |-> head.result != R_PENDING &&
+      out_flit.verdict == ((head.result == R_PASS) ? VERDICT_PASS :
+                           (head.result == R_FAIL) ? VERDICT_CRC : VERDICT_ABORTED))
+  else $error("tmb_framer: scan tail verdict differs from the reference parse");
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_flit.last && !head.scan |-> out_flit.verdict == VERDICT_NONE)
+  else $error("tmb_framer: command packet tail carries a verdict");
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_flit.last && out_flit.verdict != VERDICT_ABORTED |->
+      out_offset == head.words - 1'b1)
+  else $error("tmb_framer: packet ends at word %0d, the reference parse at %0d", out_offset,
+              head.words);
+
   // FAILED COMMANDS NEVER LEAVE
   // After a port reset only the packet already leaving may still end
   always_ff @(posedge clk) begin
@@ -195,11 +524,16 @@ module tmb_framer_checker
 
 endmodule
 
-bind tmb_framer tmb_framer_checker framer_checker (
+bind tmb_framer tmb_framer_checker #(
+    .PORT(PORT)
+) framer_checker (
     .clk(clk),
     .rst(rst),
     .port_reset(port_reset),
+    .in_valid(word_in.valid),
+    .in_data(word_in.data),
     .in_ready(word_in.ready),
+    .idle_config(idle_config),
     .out_valid(packet_out.valid),
     .out_ready(packet_out.ready),
     .out_flit(packet_out.flit),

@@ -20,6 +20,8 @@ module tmb_inject_checker
     input logic                       root_ready,
     input logic                       b_to_root,
     input logic                       b_to_ring,
+    input logic                       b_to_park,
+    input logic                       park_valid,
     input flit_t                      b_flit,
     input logic                       class_scan,
     input logic                       root_busy,
@@ -37,7 +39,8 @@ module tmb_inject_checker
     input flit_t                      return_flit,
     input logic  [               7:0] scan_sent,
     input logic  [               7:0] scan_returned,
-    input logic  [               7:0] scan_ahead
+    input logic  [               7:0] scan_ahead,
+    input logic  [               7:0] park_ahead
 );
 
   // FRAMER HANDSHAKES
@@ -208,15 +211,42 @@ module tmb_inject_checker
       && (ring_flit.first || (ring_flit.port == ring_port && ring_flit.epoch == ring_epoch)))
   else $error("tmb_inject: ring packet framing or tags broken");
 
+  // CAPTURE PARK
+  logic park_second;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      park_second <= 1'b0;
+    end else if (b_to_park) begin
+      park_second <= b_flit.first;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      b_to_park && park_second |-> b_command.opcode == OP_SCAN_CAPTURE && b_flit.last)
+  else $error("tmb_inject: a packet other than SCAN_CAPTURE went to the park");
+
+  assert property (@(posedge clk) disable iff (rst)
+      b_to_park && b_flit.first |-> !park_valid && root_opcode == OP_SCAN_CAPTURE)
+  else $error("tmb_inject: capture parked behind a root command other than a capture");
+
+  assert property (@(posedge clk) disable iff (rst) b_to_root && b_flit.first |-> !park_valid)
+  else $error("tmb_inject: root command passed a parked capture");
+
+  assert property (@(posedge clk) disable iff (rst) park_ahead <= 8'(scan_sent - scan_returned))
+  else $error("tmb_inject: more scan packets ahead of the parked capture than are on the ring");
+
   // CAPTURE EPOCH
-  // Scan packets carry the count of SCAN_CAPTURE commands handed to the root before them.
+  // Scan packets carry the count of SCAN_CAPTURE commands taken before them, handed to the root or
+  // parked.
   epoch_t captures_taken;
   logic   ring_first_scan;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       captures_taken <= '0;
-    end else if (b_to_root && root_second && b_command.opcode == OP_SCAN_CAPTURE) begin
+    end else if ((b_to_root && root_second && b_command.opcode == OP_SCAN_CAPTURE) ||
+                 (b_to_park && park_second)) begin
       captures_taken <= captures_taken + 1'b1;
     end
   end
@@ -280,6 +310,8 @@ bind tmb_inject tmb_inject_checker #(
     .root_ready    (root_ready),
     .b_to_root     (b_to_root),
     .b_to_ring     (b_to_ring),
+    .b_to_park     (b_to_park),
+    .park_valid    (park_valid),
     .b_flit        (b_flit),
     .class_scan    (class_scan),
     .root_busy     (root_busy),
@@ -297,5 +329,6 @@ bind tmb_inject tmb_inject_checker #(
     .return_flit   (return_flit),
     .scan_sent     (scan_sent),
     .scan_returned (scan_returned),
-    .scan_ahead    (scan_ahead)
+    .scan_ahead    (scan_ahead),
+    .park_ahead    (park_ahead)
 );

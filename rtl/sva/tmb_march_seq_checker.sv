@@ -19,6 +19,7 @@ module tmb_march_seq_checker
     input logic                             busy,
     input logic         [              1:0] reserve,
     input logic         [              3:0] free_slots,
+    input stop_cause_e                      stop_cause,
     input logic         [ ELEMENT_BITS-1:0] stop_element,
     input logic         [OP_INDEX_BITS-1:0] stop_op,
     input logic         [     ROW_BITS-1:0] stop_row,
@@ -58,13 +59,33 @@ module tmb_march_seq_checker
   else $error("tmb_march_seq: test_active does not follow the array state");
 
   // DRAIN
+  // DONE follows two clocks without busy, so the halt of the final compare is in by then.
   assert property (@(posedge clk) disable iff (rst)
       state != ARRAY_DONE ##1 state == ARRAY_DONE |-> $past(
       state
   ) == ARRAY_RUNNING && $past(
       !busy
+  ) && $past(
+      !busy, 2
   ))
   else $error("tmb_march_seq: DONE before the pipeline drained");
+
+  // STATUS AT REST
+  assert property (@(posedge clk) disable iff (rst) state inside {ARRAY_DONE, ARRAY_STOPPED} |-> !halt)
+  else $error("tmb_march_seq: halt reached a DONE or STOPPED array");
+
+  assert property (@(posedge clk) disable iff (rst)
+      state == ARRAY_DONE ##1 state == ARRAY_DONE |->
+      $stable(
+      stop_cause
+  ) && $stable(
+      stop_element
+  ) && $stable(
+      stop_op
+  ) && $stable(
+      stop_row
+  ))
+  else $error("tmb_march_seq: stop cause or point changed while DONE");
 
   assert property (@(posedge clk) disable iff (rst)
       state != ARRAY_STOPPED ##1 state == ARRAY_STOPPED |->
@@ -72,6 +93,8 @@ module tmb_march_seq_checker
       state
   ) == ARRAY_STOPPING && $past(
       !busy
+  ) && $past(
+      !busy, 2
   )) || $past(
       state
   ) == ARRAY_WAITING)
@@ -80,13 +103,15 @@ module tmb_march_seq_checker
   assert property (@(posedge clk) disable iff (rst)
       state == ARRAY_STOPPED ##1 state == ARRAY_STOPPED |->
       $stable(
+      stop_cause
+  ) && $stable(
       stop_element
   ) && $stable(
       stop_op
   ) && $stable(
       stop_row
   ))
-  else $error("tmb_march_seq: stop point moved while stopped");
+  else $error("tmb_march_seq: stop cause or point changed while stopped");
 
   // SPARE PARTNER FLAG
   assert property (@(posedge clk) disable iff (rst) paired_row == (raw_view && ((row >> 1) == '0)))
@@ -116,6 +141,7 @@ bind tmb_march_seq tmb_march_seq_checker march_seq_checker (
     .busy(test.busy),
     .reserve(fail_fb.reserve),
     .free_slots(fail_fb.free_slots),
+    .stop_cause(ctrl.stop_cause),
     .stop_element(ctrl.stop_element),
     .stop_op(ctrl.stop_op),
     .stop_row(ctrl.stop_row),

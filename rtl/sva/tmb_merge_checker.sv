@@ -15,6 +15,8 @@ module tmb_merge_checker
     input flit_t                        response_flit,
     input logic                         fifo_full,
     input logic   [FIFO_COUNT_BITS-1:0] fifo_count,
+    input logic                         fifo_pop,
+    input flit_t                        fifo_flit,
     input logic                         alloc_valid,
     input logic                         alloc_ready,
     input port_e                        alloc_port,
@@ -73,11 +75,11 @@ module tmb_merge_checker
 
   assert property (@(posedge clk) disable iff (rst)
       commit |-> entry_valid[part_index] && !entry_complete[part_index])
-  else $error("tmb_merge: part merged into a free or finished entry");
+  else $error("tmb_merge: ring sent a part for a free or finished entry");
 
   assert property (@(posedge clk) disable iff (rst)
       commit |-> ((commit_bit & commit_expected) != '0) && ((commit_bit & commit_previous) == '0))
-  else $error("tmb_merge: part from an unexpected node or a node that already answered");
+  else $error("tmb_merge: ring sent a part from an unexpected node or a node that already answered");
 
   assert property (@(posedge clk) disable iff (rst)
       emit_start |-> entry_valid[ready_index] && entry_complete[ready_index])
@@ -163,6 +165,168 @@ module tmb_merge_checker
   // FORMAL PROOF PROPERTIES
   assert property (@(posedge clk) disable iff (rst) alloc_valid && alloc_ready |-> !(&entry_valid))
   else $error("tmb_merge: allocation into a full table");
+
+  // MERGED CONTENTS
+  // A model of its own follows each word that leaves the input buffer. A part belongs to the live
+  // entry whose key its command word carries, and is merged into the model at its last word. The
+  // merged answer must carry the model's bitmaps, flags and count, which are taken when its
+  // command word leaves, because its entry can be reused before its last word leaves.
+  logic [NODE_MASK_BITS-1:0] model_responders[ENTRIES];
+  logic [NODE_MASK_BITS-1:0] model_errors[ENTRIES];
+  word_t model_flags[ENTRIES];
+  word_t model_total[ENTRIES];
+
+  route_t pop_route;
+  command_t pop_command;
+  logic pop_command_next;  // the next word is a command word
+  logic [NODE_MASK_BITS-1:0] pop_bit;
+  logic pop_part;
+  logic [INDEX_BITS-1:0] pop_index;
+  logic pop_error;
+  word_t pop_flags;
+  word_t pop_count;
+  logic [1:0] pop_word;  // words after the command word, saturating
+  logic [ENTRIES-1:0] pop_match;
+  logic [INDEX_BITS-1:0] pop_match_index;
+  logic part_now;
+  logic [INDEX_BITS-1:0] part_index_now;
+  logic part_error_now;
+  word_t part_flags_now;
+  word_t part_count_now;
+
+  assign pop_route   = route_t'(fifo_flit.data);
+  assign pop_command = command_t'(fifo_flit.data);
+
+  always_comb begin
+    pop_match_index = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      pop_match[i] = armed[i] && (key_port[i] == fifo_flit.port) &&
+          (key_epoch[i] == fifo_flit.epoch) && (key_seq[i] == pop_command.seq);
+      if (pop_match[i]) begin
+        pop_match_index = INDEX_BITS'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    part_now = pop_command_next ? (pop_match != '0) : pop_part;
+    part_index_now = pop_command_next ? pop_match_index : pop_index;
+    part_error_now = pop_command_next ? (pop_command.status != ST_OK) : pop_error;
+    part_flags_now = (!pop_command_next && pop_word == 2'd1) ? fifo_flit.data : pop_flags;
+    part_count_now = (!pop_command_next && pop_word == 2'd2) ? fifo_flit.data : pop_count;
+    if (pop_command_next) begin
+      part_flags_now = '0;
+      part_count_now = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pop_command_next <= 1'b0;
+      pop_part <= 1'b0;
+    end else if (fifo_pop) begin
+      pop_command_next <= fifo_flit.first;
+      pop_part <= part_now;
+      pop_index <= part_index_now;
+      pop_error <= part_error_now;
+      pop_flags <= part_flags_now;
+      pop_count <= part_count_now;
+      if (fifo_flit.first) begin
+        pop_bit <= NODE_MASK_BITS'(1) << pop_route.dest;
+      end
+      if (fifo_flit.first || pop_command_next) begin
+        pop_word <= 2'd1;
+      end else if (pop_word != '1) begin
+        pop_word <= pop_word + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid && alloc_ready) begin
+      model_responders[free_index] <= '0;
+      model_errors[free_index] <= '0;
+      model_flags[free_index] <= '0;
+      model_total[free_index] <= '0;
+    end
+    if (fifo_pop && fifo_flit.last && !fifo_flit.first && part_now) begin
+      model_responders[part_index_now] <= model_responders[part_index_now] | pop_bit;
+      if (part_error_now) begin
+        model_errors[part_index_now] <= model_errors[part_index_now] | pop_bit;
+      end
+      model_flags[part_index_now] <= model_flags[part_index_now] | part_flags_now;
+      model_total[part_index_now] <= model_total[part_index_now] + part_count_now;
+    end
+  end
+
+  // Answers at the egress
+  route_t out_route;
+  command_t out_command;
+  logic [2:0] out_word;
+  logic [ENTRIES-1:0] out_match;
+  logic [INDEX_BITS-1:0] out_index;
+  logic answer_open;
+  logic [NODE_MASK_BITS-1:0] answer_responders;
+  logic [NODE_MASK_BITS-1:0] answer_errors;
+  word_t answer_flags;
+  word_t answer_total;
+
+  assign out_command = command_t'(out_flit.data);
+
+  always_comb begin
+    out_index = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      out_match[i] = armed[i] && (key_port[i] == out_flit.port) &&
+          (key_epoch[i] == out_flit.epoch) && (key_seq[i] == out_command.seq);
+      if (out_match[i]) begin
+        out_index = INDEX_BITS'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_word <= '0;
+      answer_open <= 1'b0;
+    end else if (out_valid && out_ready) begin
+      out_word <= out_flit.first ? 3'd1 : out_word + 1'b1;
+      if (out_flit.first) begin
+        out_route <= route_t'(out_flit.data);
+      end
+      if (out_word == 3'd1) begin
+        answer_open <= out_route.broadcast;
+        answer_responders <= model_responders[out_index];
+        answer_errors <= model_errors[out_index];
+        answer_flags <= model_flags[out_index];
+        answer_total <= model_total[out_index];
+      end
+      if (out_flit.last) begin
+        answer_open <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_word == 3'd1 && out_route.broadcast |-> out_match != '0 &&
+      out_route.node_mask == model_responders[out_index] &&
+      out_command.length == 9'd3 &&
+      out_command.status == ((model_errors[out_index] != '0) ? ST_NODE_ERROR : ST_OK))
+  else $error("tmb_merge: merged answer header disagrees with its parts");
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && answer_open && out_word == 3'd2 |->
+      out_flit.data == {answer_errors, answer_responders})
+  else $error("tmb_merge: merged answer bitmaps disagree with its parts");
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && answer_open && out_word == 3'd3 |-> out_flit.data == answer_flags)
+  else $error("tmb_merge: merged answer flags disagree with its parts");
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && answer_open && out_word == 3'd4 |-> out_flit.data == answer_total &&
+      out_flit.last)
+  else $error("tmb_merge: merged answer count disagrees with its parts");
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
@@ -176,6 +340,8 @@ bind tmb_merge tmb_merge_checker #(
     .response_flit  (ring_response.flit),
     .fifo_full      (fifo_full),
     .fifo_count     (fifo_count),
+    .fifo_pop       (fifo_pop),
+    .fifo_flit      (fifo_flit),
     .alloc_valid    (alloc_valid),
     .alloc_ready    (alloc_ready),
     .alloc_port     (alloc_port),

@@ -16,10 +16,12 @@ module tmb_ra_search_checker
 );
 
   // Each array takes the walk over the table, one clock per candidate, the candidate pipeline and
-  // three clocks of sequencing
+  // three clocks of sequencing. The first load can wait for the intakes' two decode stages.
   localparam int CANDIDATES = 24;
   localparam int PIPELINE_CYCLES = 6;
-  localparam int SEARCH_CYCLES = SLOTS * (RA_ENTRIES + CANDIDATES + PIPELINE_CYCLES + 3) + 2;
+  localparam int INTAKE_CYCLES = 2;
+  localparam int SEARCH_CYCLES = SLOTS * (RA_ENTRIES + CANDIDATES + PIPELINE_CYCLES + 3) +
+      INTAKE_CYCLES + 2;
 
   // PROGRESS
   assert property (@(posedge clk) disable iff (rst) run != '0 |-> ##[1:SEARCH_CYCLES] !busy)

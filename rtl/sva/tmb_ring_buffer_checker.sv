@@ -149,8 +149,16 @@ module tmb_ring_buffer_checker
   assert property (@(posedge clk) disable iff (rst) forward_take |-> forward_valid)
   else $error("tmb_ring_buffer: forward take without a valid word");
 
+  // The local copy may take a scan packet's route word in the clock its command word arrives, and
+  // then reads the class from that word.
+  logic local_class_scan;
+
+  assign local_class_scan = (packets_classified == local_tails) ?
+      (write_command.opcode == OP_SCAN_DATA) : scan_class[local_tails[SHADOW_BITS-1:0]];
+
   assert property (@(posedge clk) disable iff (rst)
-      local_valid && local_take |-> packets_classified > local_tails)
+      local_valid && local_take |->
+      packets_classified + int'(write_valid && second_word) > local_tails)
   else $error("tmb_ring_buffer: local word delivered before its command word arrived");
 
   assert property (@(posedge clk) disable iff (rst)
@@ -158,8 +166,7 @@ module tmb_ring_buffer_checker
   else $error("tmb_ring_buffer: forward word sent before its command word arrived");
 
   assert property (@(posedge clk) disable iff (rst)
-      local_valid && local_take && !scan_class[local_tails[SHADOW_BITS-1:0]]
-      |-> tails_written > local_tails)
+      local_valid && local_take && !local_class_scan |-> tails_written > local_tails)
   else $error("tmb_ring_buffer: command packet delivered before its last word arrived");
 
   assert property (@(posedge clk) disable iff (rst)

@@ -3,7 +3,10 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tmb_scan_node_checker
   import tmb_pkg::*;
-(
+#(
+    parameter bit FILL_BEHIND = 1'b0,
+    parameter int ENTRY_BITS  = 8
+) (
     input logic         clk,
     input logic         rst,
     input logic         flit_valid,
@@ -19,6 +22,13 @@ module tmb_scan_node_checker
     input logic         fill_slot,
     input logic         shift_slot,
     input logic         start_shift,
+    input logic         start_slot,
+    input logic         shifting,
+    input logic         shift_final,
+    input logic         take_slice,
+    input logic [ENTRY_BITS-1:0] fill_count,
+    input logic [ENTRY_BITS-1:0] shift_index,
+    input logic   [1:0] phase,
     input epoch_t       slot_epoch_0,
     input epoch_t       slot_epoch_1,
     input epoch_t       strobe_epoch,
@@ -30,12 +40,12 @@ module tmb_scan_node_checker
   localparam logic [1:0] READY = 2'd2;
 
   logic [1:0] fill_state;
-  logic [1:0] shift_state;
-  epoch_t shift_epoch;
+  logic [1:0] start_state;
+  epoch_t start_epoch;
 
   assign fill_state  = fill_slot ? slot_state_1 : slot_state_0;
-  assign shift_state = shift_slot ? slot_state_1 : slot_state_0;
-  assign shift_epoch = shift_slot ? slot_epoch_1 : slot_epoch_0;
+  assign start_state = start_slot ? slot_state_1 : slot_state_0;
+  assign start_epoch = start_slot ? slot_epoch_1 : slot_epoch_0;
 
   // HANDSHAKE
   assert property (@(posedge clk) disable iff (rst)
@@ -49,28 +59,41 @@ module tmb_scan_node_checker
       !(slot_state_0 == SHIFTING && slot_state_1 == SHIFTING))
   else $error("both staging slots shifting");
 
-  assert property (@(posedge clk) disable iff (rst)
-      scan_idle |-> slot_state_0 != SHIFTING && slot_state_1 != SHIFTING)
-  else $error("idle reported while a slot shifts");
+  assert property (@(posedge clk) disable iff (rst) scan_idle |-> !shifting || shift_final)
+  else $error("idle reported while a shift is under way");
 
   // A head with both halves taken waits on the ring
   assert property (@(posedge clk) disable iff (rst)
-      flit_valid && flit_ready && flit.first |-> fill_state != READY && fill_state != SHIFTING)
+      flit_valid && flit_ready && flit.first |-> fill_state != READY &&
+      (FILL_BEHIND || fill_state != SHIFTING))
   else $error("scan head written over a half that has not shifted out");
+
+  // A packet filling the half under shift writes only entries the engine has read
+  if (FILL_BEHIND) begin : g_fill_behind
+    assert property (@(posedge clk) disable iff (rst)
+        take_slice && shifting && fill_slot == shift_slot |->
+        fill_count < shift_index || (fill_count == shift_index && phase != 2'd0))
+    else $error("scan entry written ahead of the shift that reads it");
+  end else begin : g_fill_apart
+    assert property (@(posedge clk) disable iff (rst)
+        !(take_slice && shifting && fill_slot == shift_slot))
+    else $error("scan entry written into the half under shift");
+  end
 
   // CAPTURE EPOCHS
   assert property (@(posedge clk) disable iff (rst)
-      start_shift |-> shift_state == READY && shift_epoch == strobe_epoch)
+      start_shift |-> start_state == READY && start_epoch == strobe_epoch)
   else $error("a packet of the next pattern shifted before its strobe");
 
   assert property (@(posedge clk) disable iff (rst)
-      (slot_state_0 == EMPTY || 2'(slot_epoch_0 - strobe_epoch) <= 2'd1) &&
-      (slot_state_1 == EMPTY || 2'(slot_epoch_1 - strobe_epoch) <= 2'd1))
-  else $error("staged packet more than one capture ahead");
+      (slot_state_0 == EMPTY || slot_state_0 == SHIFTING || 2'(slot_epoch_0 - strobe_epoch) <= 2'd2)
+      && (slot_state_1 == EMPTY || slot_state_1 == SHIFTING ||
+          2'(slot_epoch_1 - strobe_epoch) <= 2'd2))
+  else $error("staged packet more than two captures ahead");
 
   assert property (@(posedge clk) disable iff (rst)
-      flit_valid |-> 2'(flit.epoch - strobe_epoch) <= 2'd1)
-  else $error("scan flit more than one capture ahead");
+      flit_valid |-> 2'(flit.epoch - strobe_epoch) <= 2'd2)
+  else $error("scan flit more than two captures ahead");
 
   // Root protocol: a strobe comes only to a node with nothing of the current pattern left
   assert property (@(posedge clk) disable iff (rst) capture_strobe |-> slot_busy == '0)
@@ -104,7 +127,10 @@ module tmb_scan_node_checker
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind tmb_scan_node tmb_scan_node_checker scan_node_checker (
+bind tmb_scan_node tmb_scan_node_checker #(
+    .FILL_BEHIND(FILL_BEHIND),
+    .ENTRY_BITS (ENTRY_BITS)
+) scan_node_checker (
     .clk           (clk),
     .rst           (rst),
     .flit_valid    (scan_flits.valid),
@@ -120,6 +146,13 @@ bind tmb_scan_node tmb_scan_node_checker scan_node_checker (
     .fill_slot     (fill_slot),
     .shift_slot    (shift_slot),
     .start_shift   (start_shift),
+    .start_slot    (start_slot),
+    .shifting      (engine_state == 2'd1),
+    .shift_final   (engine_quiet),
+    .take_slice    (take_slice),
+    .fill_count    (fill_count),
+    .shift_index   (shift_index),
+    .phase         (phase),
     .slot_epoch_0  (slot_epoch[0]),
     .slot_epoch_1  (slot_epoch[1]),
     .strobe_epoch  (strobe_epoch),
