@@ -2,26 +2,46 @@
 order
 bounded
 reach
+clear
+clear_handshake
 
 [options]
-timeout 900
 order: mode prove
 bounded: mode bmc
-bounded: depth 60
+bounded: depth 70
 reach: mode cover
-reach: depth 60
+reach: depth 70
+clear: mode bmc
+clear: depth 60
+clear_handshake: mode bmc
+clear_handshake: depth 40
+timeout 300
+order: timeout 900
+clear: timeout 900
+reach: timeout 3600
 multiclock on
 
 [engines]
 order: abc pdr
 bounded: abc bmc3
 reach: smtbmc yices
+clear: abc bmc3
+clear_handshake: abc bmc3
 
 [script]
-read_slang tmb_sync.sv tmb_async_fifo.sv tmb_async_fifo_props.sv --top tmb_async_fifo_props
-prep -top tmb_async_fifo_props
+order: read_slang tmb_sync.sv tmb_async_fifo.sv tmb_async_fifo_props.sv --top tmb_async_fifo_props
+bounded: read_slang tmb_sync.sv tmb_async_fifo.sv tmb_async_fifo_props.sv --top tmb_async_fifo_props
+reach: read_slang tmb_sync.sv tmb_async_fifo.sv tmb_async_fifo_props.sv --top tmb_async_fifo_props
+clear: read_slang tmb_sync.sv tmb_async_fifo.sv tmb_async_fifo_clear_props.sv --top tmb_async_fifo_clear_props -G CHECK=0
+clear_handshake: read_slang tmb_sync.sv tmb_async_fifo.sv tmb_async_fifo_clear_props.sv --top tmb_async_fifo_clear_props -G CHECK=1
+order: prep -top tmb_async_fifo_props
+bounded: prep -top tmb_async_fifo_props
+reach: prep -top tmb_async_fifo_props
+clear: prep -top tmb_async_fifo_clear_props
+clear_handshake: prep -top tmb_async_fifo_clear_props
 
 [files]
 rtl/common/tmb_sync.sv
 rtl/common/tmb_async_fifo.sv
 formal/tmb_async_fifo_props.sv
+formal/tmb_async_fifo_clear_props.sv

@@ -9,25 +9,40 @@ FORMAL_JOBS ?= 4
 FORMAL_PROOFS := \
 	fifo:fifo \
 	fifo:fail_fifo \
+	async_fifo:order \
+	async_fifo:bounded \
+	async_fifo:clear \
 	fail_slot:check \
 	fail_slot:bounded \
 	fail_slot:reach \
 	framer:check \
 	framer:reach \
+	framer:crc \
 	merge:check \
+	merge:reach \
+	power_sched:budget \
 	power_sched:grants \
+	power_sched:wait \
+	power_sched:reach \
 	ring_router:credits \
-	ring_router:reach
+	ring_router:order \
+	ring_router:full \
+	ring_router:reach \
+	ring_router:path \
+	ring_router:path_reach \
+	ring_router:path_small_reach \
+	ring_router:tails \
+	ring_router:stalls \
+	ring_router:stalls_reach \
+	ring_router:progress \
+	ring_router:progress_reach
 
 FORMAL_LONG_PROOFS := \
 	framer:deep \
 	merge:deep \
-	merge:reach \
-	ring_router:full \
-	power_sched:budget \
-	power_sched:wait \
-	async_fifo:order \
-	async_fifo:bounded \
+	ring_router:path_deep \
+	ring_router:path_small \
+	ring_router:tails_deep \
 	async_fifo:reach
 
 formal_targets = $(addprefix formal-,$(subst :,.,$(1)))

@@ -11,13 +11,12 @@ deep: mode bmc
 deep: depth 18
 reach: depth 18
 timeout 300
-reach: timeout 1800
 deep: timeout 1800
 
 [engines]
 check: abc bmc3
-deep: abc bmc3
-reach: smtbmc yices
+deep: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 
 [script]
 read_slang tmb_pkg.sv tmb_build_pkg.sv tmb_ring_if.sv tmb_stream_if.sv tmb_fifo.sv tmb_merge.sv tmb_merge_props.sv --top tmb_merge_props

@@ -4,7 +4,8 @@ module tmb_framer_props
   import tmb_build_pkg::*;
 #(
     parameter int HISTORY = 32,
-    parameter int QUEUE = 4
+    parameter int QUEUE = 4,
+    parameter int CRC_WORDWISE = 0  // 1 computes the reference CRC in the word form
 ) (
     input logic         clk,
     input logic         rst,
@@ -70,8 +71,13 @@ module tmb_framer_props
   end
 
   // PACKET RULES
+  // The word form is the bit-serial form split by linearity, which framer:crc proves. It lets the
+  // solver match the reference with the framer's own CRC instead of proving two XOR networks equal.
   function automatic logic [31:0] crc_next(logic [31:0] crc, word_t data);
     logic [31:0] value;
+    if (CRC_WORDWISE != 0) begin
+      return tmb_crc_pkg::crc32_word(crc, '0) ^ tmb_crc_pkg::crc32_word('0, data);
+    end
     value = crc;
     for (int index = 0; index < WORD_BITS; index++) begin
       if (value[0] ^ data[index]) begin

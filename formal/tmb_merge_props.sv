@@ -244,7 +244,12 @@ module tmb_merge_props
       end
       if (out_fire) begin
         out_open <= !egress_bus.flit.last;
-        out_word <= egress_bus.flit.first ? 3'd1 : out_word + 1'b1;
+        // Saturates, so a long passing packet never counts back to its command word
+        if (egress_bus.flit.first) begin
+          out_word <= 3'd1;
+        end else if (out_word != '1) begin
+          out_word <= out_word + 1'b1;
+        end
         if (egress_bus.flit.first) begin
           out_route <= route_t'(egress_bus.flit.data);
         end

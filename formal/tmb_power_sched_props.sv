@@ -4,7 +4,8 @@ module tmb_power_sched_props
   import tmb_build_pkg::*;
 #(
     parameter int CHECK = 0,  // 0 budget and accounting, 1 grants, 2 bounded wait
-    parameter int GRANT_BOUND = 24
+    parameter int GRANT_BOUND = ARRAYS + 3,
+    parameter int REACH_WAIT = 5
 ) (
     input logic                           clk,
     input logic                           rst,
@@ -143,10 +144,110 @@ module tmb_power_sched_props
     end
   end
 
+  // INVARIANTS
+  // These make the budget and wait properties inductive. A grant leaves only in phase 0, goes to
+  // an array that neither holds nor releases, and a phase 1 fit of a slot still holds for used.
+  function automatic int max_array_weight();
+    int weight;
+    weight = 0;
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (array_weight(a) > weight) begin
+        weight = array_weight(a);
+      end
+    end
+    return weight;
+  endfunction
+
+  logic [ARRAYS-1:0] slot_fit_valid;
+
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      slot_fit_valid[a] = !dut.slot_fits[a%SLOTS] ||
+          SUM_BITS'(weight_used) + SUM_BITS'(array_weight(a)) <= SUM_BITS'(budget);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && !rst && CHECK != 1) begin
+      assert ((grant & (grant - 1'b1)) == '0);
+      assert (SUM_BITS'(dut.grant_weight) == grant_weight);
+      assert (!dut.phase || grant == '0);
+      assert ((grant & (dut.held | dut.release_pending)) == '0);
+      assert ((dut.held & dut.release_pending) == '0);
+      assert (int'(dut.release_weight) <= max_array_weight());
+      if (dut.phase) begin
+        assert (slot_fit_valid == '1);
+      end
+    end
+  end
+
+  // WAIT INVARIANTS
+  // While an array releases, every clock applies one release at or below its index, and only the
+  // arrays below it that hold can add such a release later. Once it has no release pending it is
+  // granted in the next phase 1 clock, because its slot fit holds from the clock it started.
+  int blockers[ARRAYS];
+  int remaining[ARRAYS];
+
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      blockers[a] = 0;
+      for (int b = 0; b <= a; b++) begin
+        if (dut.release_pending[b] || (b < a && dut.held[b])) begin
+          blockers[a] += 1;
+        end
+      end
+      if (grant[a]) begin
+        remaining[a] = 0;
+      end else if (dut.release_pending[a]) begin
+        remaining[a] = blockers[a] + 2;
+      end else begin
+        remaining[a] = dut.phase ? 1 : 2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (CHECK == 2 && started && !rst) begin
+      assert ((watched & (watched - 1'b1)) == '0);
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (watched[a]) begin
+          assert (!dut.held[a]);
+          assert (!dut.budget_pending);
+          assert ((grant & ~(ARRAYS'(1) << a)) == '0);
+          assert (SUM_BITS'(weight_used) + SUM_BITS'(array_weight(a)) <= SUM_BITS'(budget));
+          assert (!dut.phase || dut.slot_fits[a%SLOTS]);
+          assert (wait_cycles[a] != '0);
+          assert (int'(wait_cycles[a]) + remaining[a] <= GRANT_BOUND);
+        end else begin
+          assert (wait_cycles[a] == '0);
+        end
+      end
+    end
+  end
+
+  // REACH
+  // A watched array is granted after waiting behind releases, so the wait proof is not vacuous
+  logic long_wait_grant;
+
+  always_comb begin
+    long_wait_grant = 1'b0;
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (grant[a] && int'(wait_cycles[a]) >= REACH_WAIT) begin
+        long_wait_grant = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (CHECK == 2 && started && !rst) begin
+      cover (long_wait_grant);
+    end
+  end
+
   // PROPERTIES
   always_ff @(posedge clk) begin
     if (started && !rst) begin
-      if (CHECK == 0) begin
+      if (CHECK != 1) begin
         assert (weight_used <= budget);
         assert (SUM_BITS'(weight_used) + grant_weight <= SUM_BITS'(budget));
         assert (SUM_BITS'(weight_used) == holder_weight);
