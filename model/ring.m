@@ -10,7 +10,7 @@ const
   SLOTS         : 2;     -- scan staging double buffer
   MERGE_ENTRIES : 1;
   TAP_SLOTS     : 1;     -- egress responses of the TAP port
-  PAR_SLOTS     : 2;     -- egress responses of the parallel port
+  PAR_SLOTS     : 3;     -- egress responses of the parallel port
   SCRIPT_LEN    : 6;
   RING_CMDS     : 3;     -- commands of both scripts that enter the ring
   SCANS         : 3;     -- scan data packets of the parallel script
@@ -113,6 +113,11 @@ var
   scan_gen    : array [scan_t] of gen_t;   -- captures accepted before injection
   cap_taken   : gen_t;
   cap_ahead   : scount_t;         -- scan packets injected ahead of the capture
+  cap_gen     : gen_t;            -- captures taken up to the one the root holds
+  park_valid  : boolean;          -- a capture taken while the root holds another
+  park_port   : port_t;
+  park_seq    : seq_t;
+  park_ahead  : scount_t;
   root_phase  : rphase_t;
   root_port   : port_t;
   root_seq    : seq_t;
@@ -165,8 +170,8 @@ begin
       case 1: return OP_SCAN_DATA;
       case 2: return OP_CAPTURE;
       case 3: return OP_SCAN_DATA;
-      case 4: return OP_SCAN_DATA;
-      case 5: return OP_CAPTURE;
+      case 4: return OP_CAPTURE;
+      case 5: return OP_SCAN_DATA;
       else return OP_NONE;
     end;
   end;
@@ -205,7 +210,7 @@ end;
 
 function scan_index(s : seq_t) : scan_t;
 begin
-  if s = 1 then return 0; else return s - 2; end;
+  return s / 2;
 end;
 
 -- per-node status carried by a part of a multicast response
@@ -419,6 +424,11 @@ begin
   scan_ret := 0;
   cap_taken := 0;
   undefine cap_ahead;
+  undefine cap_gen;
+  park_valid := false;
+  undefine park_port;
+  undefine park_seq;
+  undefine park_ahead;
   root_phase := RT_IDLE;
 
   for n : node_t do
@@ -465,7 +475,7 @@ end;
 ruleset p : port_t do
   rule "inject ring command"
     fr_state[p] = FR_STORED & is_ring_cmd(script_op(p, fr_seq[p])) &
-    root_phase = RT_IDLE & !arb_lock & ccred[0] > 0 &
+    root_phase = RT_IDLE & !park_valid & !arb_lock & ccred[0] > 0 &
     (!is_multicast(script_op(p, fr_seq[p])) | merge_free())
   ==>
   var f : cflit_t;
@@ -508,7 +518,7 @@ ruleset p : port_t do
 
   rule "root takes command"
     fr_state[p] = FR_STORED & is_root_cmd(script_op(p, fr_seq[p])) &
-    root_phase = RT_IDLE & !arb_lock
+    root_phase = RT_IDLE & !park_valid & !arb_lock
   ==>
   begin
     root_phase := RT_FENCE;
@@ -517,10 +527,41 @@ ruleset p : port_t do
     if script_op(p, fr_seq[p]) = OP_CAPTURE then
       cap_taken := cap_taken + 1;
       cap_ahead := scan_inj;
+      cap_gen := cap_taken;
     end;
     fr_state[p] := FR_IDLE;
     undefine fr_seq[p];
   end;
+
+  -- The injection holds one more capture while the root holds one, so the loads behind it go on.
+  rule "injection parks capture"
+    fr_state[p] = FR_STORED & script_op(p, fr_seq[p]) = OP_CAPTURE &
+    capture_open() & !park_valid & !arb_lock
+  ==>
+  begin
+    park_valid := true;
+    park_port := p;
+    park_seq := fr_seq[p];
+    cap_taken := cap_taken + 1;
+    park_ahead := scan_inj;
+    fr_state[p] := FR_IDLE;
+    undefine fr_seq[p];
+  end;
+end;
+
+rule "root takes parked capture"
+  park_valid & root_phase = RT_IDLE
+==>
+begin
+  root_phase := RT_FENCE;
+  root_port := park_port;
+  root_seq := park_seq;
+  cap_ahead := park_ahead;
+  cap_gen := cap_taken;
+  park_valid := false;
+  undefine park_port;
+  undefine park_seq;
+  undefine park_ahead;
 end;
 
 -- Scan data may pass a SCAN_CAPTURE that waits, but no other root command.
@@ -605,7 +646,7 @@ var none : mask_t;
 begin
   for n : node_t do
     for k : scan_t do
-      if k < scan_inj & scan_gen[k] < cap_taken & scan_pass[k] & !scan_fin[n][k] then
+      if k < scan_inj & scan_gen[k] < cap_gen & scan_pass[k] & !scan_fin[n][k] then
         error "capture strobe precedes a scan load";
       end;
     end;
@@ -615,6 +656,7 @@ begin
   queue_response(root_port, root_seq, SRC_ROOT, none, none, 0);
   root_phase := RT_IDLE;
   undefine cap_ahead;
+  undefine cap_gen;
   undefine root_port;
   undefine root_seq;
 end;
@@ -824,7 +866,7 @@ end;
 
 -- Quiescent end state. Any other state without an enabled rule is a deadlock.
 rule "all answered"
-  port_done(TAP) & port_done(PAR) & root_phase = RT_IDLE & outstanding = 0 &
+  port_done(TAP) & port_done(PAR) & root_phase = RT_IDLE & !park_valid & outstanding = 0 &
   (forall n : node_t do ccnt[n] = 0 & nccnt[n] = 0 & slcnt[n] = 0 & strobes[n] = CAPTURES &
                         (forall k : scan_t do scan_fin[n][k] end) end) &
   (forall l : rlink_t do rcnt[l] = 0 end) &
@@ -847,10 +889,13 @@ invariant "egress slots conserved"
 invariant "no ring injection while a root command other than capture runs"
   root_phase != RT_IDLE & !capture_open() -> !arb_lock;
 
-invariant "a staged slice waits for at most the next strobe"
+invariant "a parked capture waits only behind a capture"
+  park_valid -> (capture_open() | root_phase = RT_IDLE);
+
+invariant "a staged slice waits for at most the next two strobes"
   forall n : node_t do
     forall i : 0..SLOTS-1 do
-      i >= slcnt[n] | (slot[n][i].gen >= strobes[n] & slot[n][i].gen <= strobes[n] + 1)
+      i >= slcnt[n] | (slot[n][i].gen >= strobes[n] & slot[n][i].gen <= strobes[n] + 2)
     end
   end;
 
@@ -883,6 +928,14 @@ cover "scan load injected while a capture waits for its tails"
 cover "next load staged behind a slice that waits to shift"
   capture_open() &
   exists n : node_t do slcnt[n] = SLOTS & slot_due(n, 0) & !slot_due(n, 1) end;
+
+cover "scan load staged two captures ahead of its node"
+  exists n : node_t do
+    exists i : 0..SLOTS-1 do i < slcnt[n] & slot[n][i].gen = strobes[n] + 2 end
+  end;
+
+cover "capture parked while the root holds another"
+  park_valid & capture_open();
 
 cover "scan head stalls with both halves full while a capture waits"
   capture_open() &

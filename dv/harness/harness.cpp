@@ -8,6 +8,9 @@
 #include "tap_driver.h"
 #include "svdpi.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #if VM_TRACE
 #include "verilated_fst_c.h"
 #endif
@@ -189,6 +192,13 @@ Harness::~Harness() {
   }
 #endif
   if (top_) top_->final();
+#if VM_COVERAGE
+  // Cover points in generate loops stay apart only in per-instance data
+  if (top_ && !options_.coverage_file.empty()) {
+    context_->coveragep()->forcePerInstance(true);
+    context_->coveragep()->write(options_.coverage_file);
+  }
+#endif
 }
 
 uint64_t Harness::random_range(uint64_t low, uint64_t high) {
@@ -209,8 +219,11 @@ void Harness::eval() {
 #if VM_TRACE
   if (trace_) trace_->dump(now_ps_);
 #endif
-  if (context_->gotError()) {
+  // The error limit keeps the simulation running after a failed assertion, so gotError alone would
+  // only report the thousandth failure
+  if (context_->gotError() || context_->errorCount() > 0) {
     context_->gotError(false);
+    context_->errorCount(0);
     fail("the design reported an error (assertion or $error) at cycle " + std::to_string(cycle_));
   }
   if (context_->gotFinish()) fail("the design called $finish at cycle " + std::to_string(cycle_));

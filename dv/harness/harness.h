@@ -58,6 +58,7 @@ struct HarnessOptions {
   std::string openocd_dir = "dv/openocd";
   std::string trace_file;              // FST, when the model was built with tracing
   std::vector<std::string> plusargs;   // passed to the Verilator context
+  std::string coverage_file;           // written at the end, in a build with coverage
 };
 
 // Parallel test port input with random gaps between words

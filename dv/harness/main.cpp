@@ -10,6 +10,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <filesystem>
 #include <fstream>
 #include <map>
 #include <sstream>
@@ -76,6 +77,7 @@ Outcome run_test(const tmb::TestCase& test, uint64_t seed, const tmb::HarnessOpt
   options.test = test.name;
   options.seed = seed;
   options.max_cycles = test.max_cycles;
+  options.coverage_file = options.log_dir + "/" + test.name + "_" + std::to_string(seed) + ".dat";
   std::printf("RUN  %s seed=%llu build=%s\n", test.name.c_str(), static_cast<unsigned long long>(seed),
               build_name.c_str());
   std::fflush(stdout);
@@ -347,6 +349,7 @@ int main(int argc, char** argv) {
       token_folder = value();
     } else if (argument == "--log-dir") {
       options.log_dir = value();
+      std::filesystem::create_directories(options.log_dir);
     } else if (argument == "--openocd-dir") {
       options.openocd_dir = value();
     } else if (argument == "--timeout") {

@@ -186,6 +186,8 @@ void ModelBridge::core_reset_assert() {
   poll();
   outstanding_[0].clear();
   outstanding_[1].clear();
+  received_[0].clear();
+  received_[1].clear();
 }
 
 void ModelBridge::core_reset_release() {
@@ -198,28 +200,35 @@ void ModelBridge::core_reset_release() {
 
 bool ModelBridge::wait_boot(uint64_t max_cycles) { return harness.wait_boot(max_cycles); }
 
-void ModelBridge::tap_reset_pin() {
+void ModelBridge::tap_reset_pin(uint64_t low_ps, const std::function<void()>& at_release) {
   poll();
-  harness.tap().reset_pin();
-  model_->tap_reset();
-  note_counters(kTapPort, harness.cycle());
-  forget_outstanding(kTapPort);
-  seq_[kTapPort] = 0;
+  harness.tap().reset_pin(low_ps, [&] {
+    model_->tap_reset();
+    note_counters(kTapPort, harness.cycle());
+    forget_outstanding(kTapPort);
+    seq_[kTapPort] = 0;
+    if (at_release) at_release();
+  });
 }
 
-void ModelBridge::tap_reset_tms() {
+void ModelBridge::tap_reset_tms(const std::function<void()>& at_release) {
   poll();
-  harness.tap().reset_tms();
-  model_->tap_reset();
-  note_counters(kTapPort, harness.cycle());
-  forget_outstanding(kTapPort);
-  seq_[kTapPort] = 0;
+  harness.tap().reset_tms([&] {
+    model_->tap_reset();
+    note_counters(kTapPort, harness.cycle());
+    forget_outstanding(kTapPort);
+    seq_[kTapPort] = 0;
+    if (at_release) at_release();
+  });
 }
 
 void ModelBridge::forget_outstanding(int port) {
   std::deque<Outstanding>& list = outstanding_[port];
   stale_allowance_[port] += list.size();
   list.clear();
+
+  // Answers nobody claimed belong to the old session, whose sequence numbers come round again
+  received_[port].clear();
 }
 
 // SENDING
@@ -391,6 +400,7 @@ void ModelBridge::take_response(int port, const Packet& response, uint64_t cycle
   compared_++;
   if (verbose) harness.note(std::string(port_name) + " " + response.describe());
   received_[port][{opcode, static_cast<uint8_t>(seq)}].push_back({response, cycle});
+  arrivals_[port].push_back({opcode, static_cast<uint8_t>(seq)});
 }
 
 void ModelBridge::execute(Outstanding& item) {
@@ -459,6 +469,11 @@ void ModelBridge::execute(Outstanding& item) {
     }
   }
   if (opcode == TMB_OP_STOP || opcode == TMB_OP_READ_STATUS) item.stopped_before = stopped_before;
+  if (opcode == TMB_OP_SCAN_READ && status == TMB_ST_OK && scan_shifts_done) {
+    const ScanNodeModel& scan = model_->nodes[request.dest()]->scan;
+    const uint64_t done = std::min(scan_shifts_done(static_cast<int>(request.dest())), scan.shifts);
+    item.scan_reports = scan.reports_between(done, scan.shifts);
+  }
   if (opcode == TMB_OP_READ_FAIL && status == TMB_ST_OK) {
     item.fifo_base = array(static_cast<int>(request.dest()) * build_.slots + __builtin_ctz(request.slot_mask())).acknowledged;
   }
@@ -505,6 +520,13 @@ void ModelBridge::compare(const Outstanding& item, const Packet& seen) {
     case TMB_OP_READ_COUNTERS: compare_counters(item, seen); return;
     case TMB_OP_STOP: compare_stop(const_cast<Outstanding&>(item), seen); return;
     case TMB_OP_READ_RA: compare_read_ra(item, seen); return;
+    case TMB_OP_SCAN_READ:
+      if (!item.scan_reports.empty()) {
+        compare_scan_read(item, seen);
+        return;
+      }
+      same(item.prediction, seen, where);
+      return;
     default: same(item.prediction, seen, where); return;
   }
 }
@@ -968,7 +990,46 @@ void ModelBridge::compare_counters(const Outstanding& item, const Packet& seen) 
 void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
   const Packet& want = item.prediction;
   const std::string where = "response to " + item.request.describe();
-  if (!item.request.broadcast() && want.status() == TMB_ST_OK && seen.status() == TMB_ST_STATE_ERROR) {
+  if (item.request.broadcast() && !stop_predicted && want.payload.size() == 3 && seen.payload.size() == 3 &&
+      seen.status() == TMB_ST_NODE_ERROR) {
+    // Each node refuses a STOP decoded once the last operation of one of its masked arrays has
+    // issued, which timing decides; the merged answer must follow from those refusals
+    const uint32_t mask = item.request.slot_mask();
+    const uint32_t responders = want.payload[0] & 0xFFFFu;
+    const uint32_t want_errors = want.payload[0] >> 16;
+    const uint32_t seen_errors = seen.payload[0] >> 16;
+    const uint32_t extra = seen_errors & ~want_errors & responders;
+    bool allowed = extra != 0 && (want_errors & ~seen_errors) == 0;
+    for (int node = 0; allowed && node < build_.nodes; node++) {
+      if (!(extra & (1u << node))) continue;
+      for (int slot = 0; slot < build_.slots; slot++) {
+        if ((mask & (1u << slot)) && array(node * build_.slots + slot).state != TMB_ARRAY_DONE) allowed = false;
+      }
+    }
+    if (allowed) {
+      for (int node = 0; node < build_.nodes; node++) {
+        if (!(extra & (1u << node))) continue;
+        for (int slot = 0; slot < build_.slots; slot++) {
+          if (!(mask & (1u << slot))) continue;
+          const int index = node * build_.slots + slot;
+          array(index).timing_stopped = item.stopped_before.at(index);
+          watches_[index].stop_command = false;
+        }
+      }
+      const uint32_t errors = want_errors | extra;
+      const uint32_t acted = responders & ~errors;
+      const uint32_t flags = (acted ? mask : 0u) | (errors ? mask << 4 : 0u);
+      const uint32_t count = static_cast<uint32_t>(__builtin_popcount(acted) * __builtin_popcount(mask));
+      Packet refused = Packet::response(want.route, item.request.opcode(), item.request.seq(), TMB_ST_NODE_ERROR,
+                                        {(errors << 16) | responders, flags, count});
+      refused.port = item.port;
+      item.prediction = refused;
+      same(refused, seen, where + " (refused by nodes at the end of their runs)");
+      return;
+    }
+  }
+  if (!item.request.broadcast() && !stop_predicted && want.status() == TMB_ST_OK &&
+      seen.status() == TMB_ST_STATE_ERROR) {
     // The design refuses a STOP decoded once the last operation of a masked array has issued, and one
     // that meets an array already stopping by a fail or a data breakpoint
     const int node = static_cast<int>(item.request.dest());
@@ -997,6 +1058,29 @@ void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
     }
   }
   same(want, seen, where);
+}
+
+// SCAN_READ: one of the reports the model held between the shifts already done at the request's entry
+// and every shift of the scan data sent before it; a report mixed from two of them matches none
+void ModelBridge::compare_scan_read(const Outstanding& item, const Packet& seen) {
+  const Packet& want = item.prediction;
+  const std::string where = "SCAN_READ of node " + std::to_string(item.request.dest());
+  if (seen.status() != TMB_ST_OK || seen.payload.size() != 4) {
+    same(want, seen, where);
+    return;
+  }
+  if (!check_header(want, seen, true)) return;
+  for (const std::vector<uint32_t>& report : item.scan_reports) {
+    if (report == seen.payload) return;
+  }
+  std::string text = where + " is none of the " + std::to_string(item.scan_reports.size()) +
+                     " reports the model held while it was on its way\n    seen    ";
+  for (uint32_t word : seen.payload) text += " " + hex_word(word);
+  for (const std::vector<uint32_t>& report : item.scan_reports) {
+    text += "\n    model  ";
+    for (uint32_t word : report) text += " " + hex_word(word);
+  }
+  harness.check(false, text);
 }
 
 void ModelBridge::compare_read_ra(const Outstanding& item, const Packet& seen) {

@@ -78,6 +78,7 @@ struct Outstanding {
   std::vector<bool> stopped_before;  // STOP, READ_STATUS: the model's timing stops before it
   size_t fifo_base = 0;              // READ_FAIL: stream position of its first record
   uint64_t counter_low[2] = {0, 0};  // READ_COUNTERS: history keys of each port when it was accepted
+  std::vector<std::vector<uint32_t>> scan_reports;  // SCAN_READ: the reports it may return
 };
 
 // A port's nine counters in the model after a word, keyed by the parallel port's word count or by the
@@ -113,8 +114,9 @@ class ModelBridge {
   void power_up(bool wait_for_boot = true);
   void core_reset_assert();    // rst_n low; expectations and the model are dropped
   void core_reset_release();   // rst_n high; a fresh model, both ports restart at sequence 0
-  void tap_reset_pin();
-  void tap_reset_tms();
+  // at_release runs as soon as the reset ends, for an access in its first cycle
+  void tap_reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr);
+  void tap_reset_tms(const std::function<void()>& at_release = nullptr);
   bool wait_boot(uint64_t max_cycles = 200000);
 
   // SENDING
@@ -132,6 +134,10 @@ class ModelBridge {
   // Copies the harness's chain contents into the model, while nothing shifts or waits to
   void sync_chains();
   uint64_t scan_packets() const { return scan_packets_; }  // scan data packets that passed
+  // Shifts a node's report already holds in the design, counted as the model counts them. When set,
+  // a SCAN_READ may return any report the model held from that count to the request's own entry;
+  // otherwise it must return the model's report at its entry.
+  std::function<uint64_t(int node)> scan_shifts_done;
 
   // RECEIVING
   // The checked response to (opcode, seq) on a port; fails the test when it does not come
@@ -147,6 +153,8 @@ class ModelBridge {
   bool settle(int port, uint64_t max_cycles = 200000);
   bool settle_all(uint64_t max_cycles = 200000);
   size_t outstanding(int port) const { return outstanding_[port].size(); }
+  // Every matched response of a port as (opcode, seq), in the order it arrived
+  const std::vector<std::pair<uint32_t, uint8_t>>& arrivals(int port) const { return arrivals_[port]; }
   // Responses the design drops by rule (a port reset advances its epoch)
   void forget_outstanding(int port);
   // Processes responses that arrived; also called after every rising edge
@@ -165,6 +173,9 @@ class ModelBridge {
   uint64_t compared() const { return compared_; }
   uint64_t refused_words() const { return refused_; }  // TAP words repeated because in_ready was 0
   bool verbose = false;
+  // The test predicts every STOP answer at the end of a run through the model's nodes, so a refusal
+  // that the model did not predict is an error
+  bool stop_predicted = false;
 
  private:
   void make_model();
@@ -182,6 +193,7 @@ class ModelBridge {
   void compare_root_status(const Outstanding& item, const Packet& seen);
   void compare_stop(Outstanding& item, const Packet& seen);
   void compare_read_ra(const Outstanding& item, const Packet& seen);
+  void compare_scan_read(const Outstanding& item, const Packet& seen);
   bool check_header(const Packet& expected, const Packet& seen, bool length_too);
   void check_failing_prefix(int index, const uint32_t* seen_words, const std::string& where);
   void note_counters(int port, uint64_t key);
@@ -200,6 +212,7 @@ class ModelBridge {
   std::vector<CounterState> counter_history_[2];
   uint64_t feed_key_[2] = {0, 0};
   std::map<std::pair<uint32_t, uint8_t>, std::deque<Received>> received_[2];
+  std::vector<std::pair<uint32_t, uint8_t>> arrivals_[2];
   uint8_t seq_[2] = {0, 0};
   uint64_t last_word_[2] = {0, 0};   // cycle of the previous word, for the idle gap
   uint64_t stale_allowance_[2] = {0, 0};

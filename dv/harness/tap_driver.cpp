@@ -91,18 +91,20 @@ void TapDriver::go_idle() {
   reset_tms();
 }
 
-void TapDriver::reset_tms() {
+void TapDriver::reset_tms(const std::function<void()>& at_release) {
   for (int count = 0; count < 5; ++count) clock(true, false);
   state_ = TapState::kTestLogicReset;
   state_known_ = true;
   on_tap_reset();
   clock(false, false);
+  if (at_release) at_release();
 }
 
-void TapDriver::reset_pin(uint64_t low_ps) {
+void TapDriver::reset_pin(uint64_t low_ps, const std::function<void()>& at_release) {
   harness_.set_trst_n(false);
   harness_.advance_ps(low_ps);
   harness_.set_trst_n(true);
+  if (at_release) at_release();
   harness_.advance_ps(harness_.tck_half_ps());
   clock(false, false);
 }

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <optional>
 #include <string>
 #include <vector>
@@ -36,8 +37,10 @@ class TapDriver {
   explicit TapDriver(Harness& harness) : harness_(harness) {}
 
   bool clock(bool tms, bool tdi);  // one TCK cycle, returns TDO sampled before the rising edge
-  void reset_tms();                // five TMS high, then Run-Test/Idle
-  void reset_pin(uint64_t low_ps = 40000);  // trst_n pulse, then Run-Test/Idle
+  // Five TMS high, then Run-Test/Idle; at_release runs right after the edge that leaves Test-Logic-Reset
+  void reset_tms(const std::function<void()>& at_release = nullptr);
+  // trst_n pulse, then Run-Test/Idle; at_release runs right after trst_n rises
+  void reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr);
   void idle(int cycles);
   uint32_t shift_ir(uint32_t instruction);  // returns the captured IR
   std::vector<bool> shift_dr(const std::vector<bool>& bits);  // least significant first

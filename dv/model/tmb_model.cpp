@@ -373,6 +373,7 @@ Packet Model::root(const Packet& request) {
     case TMB_OP_CHAIN_LOAD: {
       if (any_started()) return answer(TMB_ST_STATE_ERROR, {});
       if (!payload.empty()) return answer(TMB_ST_PARAM_ERROR, {});
+      if (chain_return_broken) return answer(TMB_ST_CHAIN_ERROR, {});
       for (int array = 0; array < build.arrays(); array++) {
         nodes[array / build.slots]->arrays[array % build.slots]->repair = root_copy[array];
       }

@@ -96,12 +96,16 @@ struct ScanNodeModel {
   uint64_t shifts = 0;
   uint64_t captures = 0;
   std::vector<uint64_t> capture_points;  // shifts before each capture pulse
+  // Every report since SCAN_CONFIG, each with the shift count from which it held
+  std::vector<std::pair<uint64_t, std::vector<uint32_t>>> report_history;
 
   void configure(uint32_t word0, uint32_t word1);
   // One shift vector of the node; expected is the compare vector, or negative for none
   void shift(uint32_t slice, int expected);
   void capture(int node, const ChainCapture& function);
   std::vector<uint32_t> report() const;
+  // The reports that held at some shift count from low to high
+  std::vector<std::vector<uint32_t>> reports_between(uint64_t low, uint64_t high) const;
 };
 
 // ARRAY
@@ -187,6 +191,9 @@ class NodeModel {
   Breakpoint breakpoints[2];
   bool scan_configured = false;
   ScanNodeModel scan;
+  // Slots whose last operation will have issued when the node decodes its next STOP, set by a test
+  // that derives it from the timing rules; the STOP uses it once and clears it
+  uint32_t next_stop_last_issued = 0;
 
   Packet execute(const Packet& request);
   bool has_rdw() const;
@@ -278,6 +285,9 @@ class Model {
   uint64_t fuse[64] = {};  // 39-bit words: check bits 38:32, data 31:0
   std::vector<RepairRegister> root_copy;
   bool boot_error = false;
+  // Every checked pass of the repair chain comes back damaged, as a test can make it, so each
+  // chain load fails its CRC check twice
+  bool chain_return_broken = false;
 
   // Words arriving on a port (0 parallel, 1 TAP), with the gap in clocks before each; returns the
   // responses predicted for packets that complete with these words, in order

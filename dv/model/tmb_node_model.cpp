@@ -26,6 +26,8 @@ void ScanNodeModel::configure(uint32_t word0, uint32_t word1) {
   fail_seen = false;
   first_fail = 0;
   fail_chains = 0;
+  report_history.clear();
+  report_history.emplace_back(shifts, report());
 }
 
 void ScanNodeModel::shift(uint32_t slice, int expected) {
@@ -60,6 +62,9 @@ void ScanNodeModel::shift(uint32_t slice, int expected) {
     chains[chain].pop_back();
   }
   shifts++;
+  if (!report_history.empty() && report_history.back().second != report()) {
+    report_history.emplace_back(shifts, report());
+  }
 }
 
 void ScanNodeModel::capture(int node, const ChainCapture& function) {
@@ -75,6 +80,17 @@ void ScanNodeModel::capture(int node, const ChainCapture& function) {
 
 std::vector<uint32_t> ScanNodeModel::report() const {
   return {misr, fail_count, (fail_seen ? 1u << 31 : 0u) | first_fail, fail_chains};
+}
+
+std::vector<std::vector<uint32_t>> ScanNodeModel::reports_between(uint64_t low, uint64_t high) const {
+  if (report_history.empty()) return {report()};
+  std::vector<std::vector<uint32_t>> reports;
+  for (size_t i = 0; i < report_history.size(); i++) {
+    const uint64_t from = report_history[i].first;
+    const bool ended = i + 1 < report_history.size() && report_history[i + 1].first <= low;
+    if (from <= high && !ended) reports.push_back(report_history[i].second);
+  }
+  return reports;
 }
 
 Packet NodeModel::answer(const Packet& request, uint32_t status, std::vector<uint32_t> payload) const {
@@ -283,7 +299,11 @@ Packet NodeModel::execute(const Packet& request) {
     case TMB_OP_CONFIG_ALG: return config_alg(request);
     case TMB_OP_START: return start(request);
 
-    case TMB_OP_STOP: return stop(request, 0);
+    case TMB_OP_STOP: {
+      const uint32_t last_issued = next_stop_last_issued;
+      next_stop_last_issued = 0;
+      return stop(request, last_issued);
+    }
 
     case TMB_OP_RESUME: {
       for (int slot = 0; slot < build.slots; slot++) {
@@ -365,8 +385,9 @@ Packet NodeModel::execute(const Packet& request) {
     case TMB_OP_RUN_RA: {
       for (int slot = 0; slot < build.slots; slot++) {
         if (!(mask & (1u << slot))) continue;
+        // A run the testbench has not yet seen end may still be running in the design
         const ArrayModel& array = *arrays[slot];
-        if (array.visible_state() != TMB_ARRAY_DONE || !array.run.raw_view) {
+        if (array.visible_state() != TMB_ARRAY_DONE || array.in_flight || !array.run.raw_view) {
           return answer_flags(request, TMB_ST_STATE_ERROR, 0, mask);
         }
       }

@@ -1,5 +1,5 @@
 FRAMER_TB := dv/tb/framer
-FRAMER_OUT := $(BUILD)/framer
+FRAMER_OUT := $(TEST_BUILD)/framer
 FRAMER_SOURCES := \
 	-f rtl/if/if.f \
 	-f rtl/common/common.f \
@@ -9,19 +9,21 @@ FRAMER_SOURCES := \
 	$(FRAMER_TB)/tmb_framer_bench.sv
 FRAMER_CPP := $(CURDIR)/$(FRAMER_TB)/framer_tb.cpp $(CURDIR)/$(FRAMER_TB)/framer_model.cpp
 FRAMER_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.sv rtl/ingress/*.sv \
-	rtl/*.f rtl/*/*.f rtl/sva/tmb_framer_checker.sv rtl/sva/tmb_fifo_checker.sv $(FRAMER_TB)/*)
+	rtl/*.f rtl/*/*.f rtl/sva/tmb_framer_checker.sv rtl/sva/tmb_framer_cover.sv \
+	rtl/sva/tmb_fifo_checker.sv $(FRAMER_TB)/*) $(COVERAGE_DEPS)
 FRAMER_SEED ?= 1
 
-# Frame lock is measured on 100,000 corrupted packets per port in the large build
-FRAMER_EPISODES_large ?= 100000
+# CI runs the frame-lock check on 20,000 corrupted packets per port and build. The figure of the
+# README comes from 100,000 per port in the large build, through test-framer-long.
+FRAMER_EPISODES_large ?= 20000
 FRAMER_EPISODES_small ?= 20000
+FRAMER_LONG_EPISODES := 100000
 FRAMER_DEFINE_small := -DFRAMER_BUILD_SMALL
-FRAMER_COVERAGE := --coverage-line --coverage-user
 
-# Builds the bench for one package list into $(1), with extra Verilator flags $(2)
+# Builds the bench for one package list into $(1)
 define framer_build
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -Wno-fatal --cc --exe --build --assert -j 2 $(2) -Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS) -Wno-fatal --cc --exe --build --assert -j 2 $(COVERAGE_FLAGS) -Mdir $(@D) \
 		-f rtl/pkg_$(1).f $(FRAMER_SOURCES) --top-module tmb_framer_bench \
 		-CFLAGS "-O2 -I$(CURDIR)/$(FRAMER_TB) $(FRAMER_DEFINE_$(1))" -LDFLAGS -lz \
 		$(FRAMER_CPP) -o Vtmb_framer_bench > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -44,24 +46,21 @@ define framer_run
 endef
 
 $(FRAMER_OUT)/sim-%/Vtmb_framer_bench: $(FRAMER_DEPS)
-	$(call framer_build,$*,)
+	$(call framer_build,$*)
 
-$(FRAMER_OUT)/cov-%/Vtmb_framer_bench: $(FRAMER_DEPS)
-	$(call framer_build,$*,$(FRAMER_COVERAGE))
-
-.PHONY: test-framer cov-framer
+.PHONY: test-framer test-framer-long
 
 build-framer: $(FRAMER_OUT)/sim-large/Vtmb_framer_bench $(FRAMER_OUT)/sim-small/Vtmb_framer_bench
 
 test-framer: $(FRAMER_OUT)/sim-large/Vtmb_framer_bench $(FRAMER_OUT)/sim-small/Vtmb_framer_bench
-	$(call framer_run,$(FRAMER_OUT)/sim,)
-
-cov-framer: $(FRAMER_OUT)/cov-large/Vtmb_framer_bench $(FRAMER_OUT)/cov-small/Vtmb_framer_bench
-	rm -f $(FRAMER_OUT)/cov-*/*.dat
-	$(call framer_run,$(FRAMER_OUT)/cov,--coverage-dir $(FRAMER_OUT)/cov-$$build)
-	rm -rf $(FRAMER_OUT)/cov-annotated
-	verilator_coverage --write $(FRAMER_OUT)/framer.dat $(FRAMER_OUT)/cov-*/*.dat
-	verilator_coverage --annotate $(FRAMER_OUT)/cov-annotated --annotate-min 1 \
-		$(FRAMER_OUT)/framer.dat | tail -3
+	$(if $(COVERAGE_FLAGS),@rm -rf $(FRAMER_OUT)/sim-*/coverage; \
+	  mkdir -p $(FRAMER_OUT)/sim-large/coverage $(FRAMER_OUT)/sim-small/coverage)
+	$(call framer_run,$(FRAMER_OUT)/sim,$(if $(COVERAGE_FLAGS),--coverage-dir $(FRAMER_OUT)/sim-$$build/coverage \
+	  --coverage-per-instance))
 
 TEST_TARGETS += test-framer
+COVERAGE_DATA_large += $(COVERAGE_BUILD)/framer/sim-large/coverage/*.dat
+COVERAGE_DATA_small += $(COVERAGE_BUILD)/framer/sim-small/coverage/*.dat
+
+test-framer-long:
+	@$(MAKE) --no-print-directory test-framer FRAMER_EPISODES_large=$(FRAMER_LONG_EPISODES)

@@ -217,6 +217,9 @@ class Agent {
 };
 
 // BENCH
+// Verilator keeps the points of each instance and generate block apart only when the main asks
+bool coverage_per_instance = false;
+
 class Bench {
  public:
   Bench(uint64_t seed, const std::string& coverage_file)
@@ -233,7 +236,10 @@ class Bench {
   ~Bench() {
     top_->final();
 #if VM_COVERAGE
-    if (!coverage_file_.empty()) context_->coveragep()->write(coverage_file_.c_str());
+    if (!coverage_file_.empty()) {
+      if (coverage_per_instance) context_->coveragep()->forcePerInstance(true);
+      context_->coveragep()->write(coverage_file_.c_str());
+    }
 #endif
   }
 
@@ -1543,6 +1549,8 @@ int main(int argc, char** argv) {
       seed = std::strtoull(argv[++index], nullptr, 0);
     } else if (argument == "--coverage-dir" && index + 1 < argc) {
       coverage_dir = argv[++index];
+    } else if (argument == "--coverage-per-instance") {
+      coverage_per_instance = true;
     } else if (argument == "--episodes" && index + 1 < argc) {
       random_episodes = std::strtoull(argv[++index], nullptr, 0);
     } else if (argument.rfind("+", 0) == 0) {

@@ -11,6 +11,9 @@
 
 #include "Vtb_ra.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -229,6 +232,22 @@ std::deque<Read> make_stream(std::mt19937_64& rng, const Map& map) {
   return stream;
 }
 
+// One read per failing main row in ascending order, with no gap, so the last read brings a new cell
+std::deque<Read> make_late_stream(const Map& map) {
+  std::deque<Read> stream;
+  for (const Cell& cell : map.cells) {
+    if (cell.spare_row) continue;
+    if (stream.empty() || stream.back().row != cell.row) {
+      Read read;
+      read.row = cell.row;
+      read.spare_valid = cell.row < 2;
+      stream.push_back(read);
+    }
+    stream.back().main_bits.push_back(cell.col);
+  }
+  return stream;
+}
+
 // DUT ACCESS
 void set_bit(uint32_t* words, int bit) { words[bit / 32] |= 1u << (bit % 32); }
 
@@ -289,10 +308,13 @@ struct Tally {
 };
 
 // Runs one batch of four maps, one per slot, and checks each result
-bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps, Tally& tally) {
+bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps, Tally& tally,
+               bool late = false) {
   Vtb_ra* top = bench.top;
   std::deque<Read> streams[kSlots];
-  for (int s = 0; s < kSlots; s++) streams[s] = make_stream(rng, maps[s]);
+  for (int s = 0; s < kSlots; s++) {
+    streams[s] = late ? make_late_stream(maps[s]) : make_stream(rng, maps[s]);
+  }
 
   top->clear = 0xF;
   bench.tick();
@@ -302,6 +324,7 @@ bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps,
   bool left = true;
   while (left) {
     left = false;
+    bool last = true;
     for (int s = 0; s < kSlots; s++) {
       if (streams[s].empty()) {
         bench.drive(s, nullptr);
@@ -309,16 +332,21 @@ bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps,
         bench.drive(s, &streams[s].front());
         streams[s].pop_front();
         left = true;
+        if (!streams[s].empty()) last = false;
       }
     }
+    // A late batch asks for the run in the clock of its last read, before the intakes hold it
+    if (late && left && last) top->run = 0xF;
     bench.tick();
+    top->run = 0;
   }
   for (int s = 0; s < kSlots; s++) bench.drive(s, nullptr);
-  for (int i = 0; i < 3; i++) bench.tick();
-
-  top->run = 0xF;
-  bench.tick();
-  top->run = 0;
+  if (!late) {
+    for (int i = 0; i < 3; i++) bench.tick();
+    top->run = 0xF;
+    bench.tick();
+    top->run = 0;
+  }
   bench.tick();
   while (top->busy) {
     bench.tick();
@@ -471,8 +499,21 @@ int main(int argc, char** argv) {
     alive = run_batch(bench, rng, maps, open);
   }
 
-  passed_checks = target.passed + open.passed;
-  failed_checks = target.wrong + open.wrong + (alive ? 0 : 1);
+  // One or two cells on distinct rows and columns, the last one read just before the run
+  Tally late;
+  for (int i = 0; alive && i < 8; i++) {
+    std::vector<Map> maps(kSlots);
+    for (int s = 0; s < kSlots; s++) {
+      maps[s].width = width[s];
+      maps[s].depth = depth[s];
+      maps[s].cells.insert({false, 2 + i, i % width[s]});
+      if (i % 2 == 1) maps[s].cells.insert({false, 3 + i, (i + 5) % width[s]});
+    }
+    alive = run_batch(bench, rng, maps, late, true);
+  }
+
+  passed_checks = target.passed + open.passed + late.passed;
+  failed_checks = target.wrong + open.wrong + late.wrong + (alive ? 0 : 1);
 
   double rate = target.repairable ? static_cast<double>(target.rtl_good) / target.repairable : 0.0;
   printf("repairable maps %d (from %d drawn), fault-free maps %d, reported unrepairable %d\n",
@@ -480,7 +521,15 @@ int main(int argc, char** argv) {
   printf("REPAIR RATE %.4f%% of the exhaustive solver (target 99%%)\n", 100.0 * rate);
   printf("open maps %d: exhaustive solver repairable %d, search repaired %d, missed %d\n", open.maps,
          open.repairable, open.rtl_repaired, open.rtl_missed);
+  printf("late-fail maps %d: search repaired %d\n", late.maps, late.rtl_repaired);
   printf("cycles %llu\n", static_cast<unsigned long long>(bench.cycles));
+
+  if (late.rtl_good == late.maps) {
+    passed_checks++;
+  } else {
+    failed_checks++;
+    printf("FAIL late-fail maps not all repaired with the fewest spares\n");
+  }
 
   if (rate >= 0.99) {
     passed_checks++;
@@ -490,6 +539,9 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   delete top;
   printf("%d passed, %d failed\n", passed_checks, failed_checks);
   return failed_checks == 0 ? 0 : 1;

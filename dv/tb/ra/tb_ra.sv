@@ -30,6 +30,7 @@ module tb_ra
 
   tmb_cmp_if cmp[SLOTS] ();
   ra_summary_t [SLOTS-1:0] summary;
+  logic        [SLOTS-1:0] intake_busy;
   ra_result_e  [SLOTS-1:0] search_result;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -57,21 +58,23 @@ module tb_ra
         .rst    (rst),
         .clear  (clear[s]),
         .cmp    (cmp[s]),
-        .summary(summary[s])
+        .summary(summary[s]),
+        .busy   (intake_busy[s])
     );
   end
 
   tmb_ra_search search (
-      .clk      (clk),
-      .rst      (rst),
-      .summary  (summary),
-      .clear    (clear),
-      .run      (run),
-      .busy     (busy),
-      .result   (search_result),
-      .repair   (repair),
-      .rows_used(rows_used),
-      .cols_used(cols_used)
+      .clk        (clk),
+      .rst        (rst),
+      .summary    (summary),
+      .intake_busy(intake_busy),
+      .clear      (clear),
+      .run        (run),
+      .busy       (busy),
+      .result     (search_result),
+      .repair     (repair),
+      .rows_used  (rows_used),
+      .cols_used  (cols_used)
   );
 
 endmodule

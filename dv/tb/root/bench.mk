@@ -1,13 +1,15 @@
 TEST_TARGETS += test-root
+COVERAGE_DATA_large += $(COVERAGE_BUILD)/root/sim/large/*.log.dat
+COVERAGE_DATA_small += $(COVERAGE_BUILD)/root/sim/small/*.log.dat
 
 # The root controller and power scheduler on both builds: every root command, budget refusals, and
 # random array requests with a priority check of each grant.
-ROOT_OUT := $(BUILD)/root
+ROOT_OUT := $(TEST_BUILD)/root
 ROOT_FILES = -f rtl/pkg_$(1).f -f rtl/if/if.f rtl/root/tmb_power_sched.sv rtl/root/tmb_root_ctrl.sv \
 	rtl/sva/tmb_root_ctrl_checker.sv rtl/sva/tmb_power_sched_checker.sv dv/tb/root/tb_root.sv
 ROOT_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/root/tmb_power_sched.sv \
 	rtl/root/tmb_root_ctrl.sv rtl/sva/tmb_root_ctrl_checker.sv rtl/sva/tmb_power_sched_checker.sv \
-	rtl/*.f dv/tb/root/*)
+	rtl/*.f dv/tb/root/*) $(COVERAGE_DEPS)
 ROOT_TESTS := small:1 small:2 small:3 large:1 large:2 large:3
 
 # The injection arbiter between framer, root and ring models, on the small build only, because
@@ -15,7 +17,7 @@ ROOT_TESTS := small:1 small:2 small:3 large:1 large:2 large:3
 INJECT_FILES := -f rtl/pkg_small.f -f rtl/if/if.f rtl/root/tmb_inject.sv \
 	rtl/sva/tmb_inject_checker.sv dv/tb/root/tb_inject.sv
 INJECT_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/small/*.sv rtl/if/*.sv rtl/root/tmb_inject.sv \
-	rtl/sva/tmb_inject_checker.sv rtl/*.f dv/tb/root/tb_inject.sv)
+	rtl/sva/tmb_inject_checker.sv rtl/*.f dv/tb/root/tb_inject.sv) $(COVERAGE_DEPS)
 INJECT_SEEDS := 1 2 3 4
 
 # Runs every test with the binaries under $(1), passing $(2) as extra arguments.
@@ -45,36 +47,20 @@ endef
 
 $(ROOT_OUT)/sim/%/Vtb_root: $(ROOT_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(call ROOT_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(call ROOT_FILES,$*) \
 	  --top-module tb_root -Mdir $(@D)
 
 $(ROOT_OUT)/sim/inject/Vtb_inject: $(INJECT_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(INJECT_FILES) --top-module tb_inject -Mdir $(@D)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(INJECT_FILES) \
+	  --top-module tb_inject -Mdir $(@D)
 
-$(ROOT_OUT)/cov/inject/Vtb_inject: $(INJECT_DEPS)
-	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
-	  $(INJECT_FILES) --top-module tb_inject -Mdir $(@D)
-
-$(ROOT_OUT)/cov/%/Vtb_root: $(ROOT_DEPS)
-	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
-	  $(call ROOT_FILES,$*) --top-module tb_root -Mdir $(@D)
-
-.PHONY: test-root cov-root
+.PHONY: test-root
 
 build-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root \
 	$(ROOT_OUT)/sim/inject/Vtb_inject
 
 test-root: $(ROOT_OUT)/sim/small/Vtb_root $(ROOT_OUT)/sim/large/Vtb_root \
 	$(ROOT_OUT)/sim/inject/Vtb_inject
-	$(call root_run,$(ROOT_OUT)/sim,)
-
-cov-root: $(ROOT_OUT)/cov/small/Vtb_root $(ROOT_OUT)/cov/large/Vtb_root \
-	$(ROOT_OUT)/cov/inject/Vtb_inject
-	rm -f $(ROOT_OUT)/cov/*/*.dat
-	$(call root_run,$(ROOT_OUT)/cov,+verilator+coverage+file+$$log.dat)
-	verilator_coverage --write $(ROOT_OUT)/cov/root.dat $(ROOT_OUT)/cov/*/*.dat
-	verilator_coverage --annotate $(ROOT_OUT)/cov/annotated --annotate-min 1 \
-	  $(ROOT_OUT)/cov/root.dat | tail -3
+	@rm -f $(ROOT_OUT)/sim/*/*.log.dat
+	$(call root_run,$(ROOT_OUT)/sim,$(if $(COVERAGE_FLAGS),+verilator+coverage+file+$$log.dat))

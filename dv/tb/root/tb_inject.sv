@@ -144,11 +144,38 @@ module tb_inject;
     root_taken = root_command.valid && root_command.ready;
   end
 
+  // Packets leave the injection in the order it takes them from the framers, so a capture taken
+  // there is ahead of every scan packet taken after it. Each scan packet's expected tag and each
+  // capture's count of scan packets ahead are recorded as the words are taken.
+  int captures_accepted;
+  int scans_accepted;
+  int scan_tags[$];
+  int capture_ahead[$];
+  int parallel_index;
+  int tap_index;
+
+  task automatic note_taken(flit_t word, inout int index);
+    command_t command;
+    command = command_t'(word.data);
+    if (word.first) index = 0;
+    if (index == 1 && command.opcode == OP_SCAN_DATA) begin
+      scan_tags.push_back(captures_accepted);
+      scans_accepted++;
+    end
+    if (index == 1 && command.opcode == OP_SCAN_CAPTURE) begin
+      capture_ahead.push_back(scans_accepted);
+      captures_accepted++;
+    end
+    index++;
+  endtask
+
   always @(posedge clk) begin
     if (rst) begin
       framer_parallel.valid <= 1'b0;
       framer_tap.valid <= 1'b0;
     end else begin
+      if (parallel_taken) note_taken(framer_parallel.flit, parallel_index);
+      if (tap_taken) note_taken(framer_tap.flit, tap_index);
       if (parallel_taken) void'(parallel_words.pop_front());
       if (!(framer_parallel.valid && !parallel_taken)) begin
         framer_parallel.valid <= parallel_words.size() != 0;
@@ -172,6 +199,7 @@ module tb_inject;
   int   scan_returned;
   int   ahead;  // scan heads injected before the capture in progress
   int   overlapped;  // scan heads injected while a capture was held
+  int   behind_park;  // scan heads injected while a second capture waited in the park
   int   quiet_late;
   logic root_open;
   logic root_hold;
@@ -199,11 +227,13 @@ module tb_inject;
         if (root_command.flit.first) begin
           root_words = 0;
           root_busy <= 1'b1;
-          ahead = scan_injected;
         end
         if (root_words == 1) begin
           root_capture = command.opcode == OP_SCAN_CAPTURE;
-          if (root_capture) captures_taken++;
+          if (root_capture) begin
+            captures_taken++;
+            ahead = capture_ahead.pop_front();
+          end
         end
         root_words++;
         if (root_command.flit.last) begin
@@ -285,10 +315,11 @@ module tb_inject;
             scan_injected++;
             if (root_busy && !root_capture) fail("scan data injected while a root command runs");
             if (root_capture && root_busy) overlapped++;
-            if (head_epoch != epoch_t'(captures_taken)) begin
-              fail($sformatf("scan packet tagged %0d after %0d captures", head_epoch, captures_taken
-                   ));
+            if (dut.park_valid) behind_park++;
+            if (head_epoch != epoch_t'(scan_tags[0])) begin
+              fail($sformatf("scan packet tagged %0d after %0d captures", head_epoch, scan_tags[0]));
             end
+            void'(scan_tags.pop_front());
           end else begin
             commands_injected++;
             if (root_busy) fail("ring command injected while a root command runs");
@@ -362,6 +393,11 @@ module tb_inject;
     scan_injected = 0;
     scan_returned = 0;
     overlapped = 0;
+    behind_park = 0;
+    captures_accepted = 0;
+    scans_accepted = 0;
+    parallel_index = 0;
+    tap_index = 0;
     quiet_late = 0;
     commands_injected = 0;
     commands_answered = 0;
@@ -385,6 +421,13 @@ module tb_inject;
       if ($urandom_range(5) == 0) queue_parallel(KIND_ROOT);
       repeat ($urandom_range(30)) @(posedge clk);
     end
+    // Two captures back to back with one load each, so the second waits in the park while the
+    // first waits for its load, and the last load passes both
+    for (int p = 0; p < 2; p++) begin
+      queue_parallel(KIND_SCAN);
+      queue_parallel(KIND_CAPTURE);
+      captures_sent++;
+    end
     for (int p = 0; p < 3; p++) queue_parallel(KIND_SCAN);
 
     // Everything drains, every capture strobes, and loads overlapped captures
@@ -396,9 +439,10 @@ module tb_inject;
     repeat (10) @(posedge clk);
     if (commands_answered != commands_injected) fail("ring commands left unanswered");
     if (overlapped == 0) fail("no scan packet was injected while a capture waited");
+    if (behind_park == 0) fail("no scan packet was injected while a capture waited in the park");
     $display(
-        "inject seed %0d: %0d scan packets, %0d of them behind a waiting capture, %0d captures, %0d commands, %0d errors",
-        seed, scan_injected, overlapped, strobes, commands_injected, errors);
+        "inject seed %0d: %0d scan packets, %0d of them behind a waiting capture and %0d behind a parked one, %0d captures, %0d commands, %0d errors",
+        seed, scan_injected, overlapped, behind_park, strobes, commands_injected, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;

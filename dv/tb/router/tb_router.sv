@@ -38,6 +38,8 @@ module tb_router;
   flit_t node_cmd_flit     [  NODES];
   logic  node_scan_valid   [  NODES];
   logic  node_scan_ready   [  NODES];
+  logic  node_scan_accept  [  NODES];
+  logic  node_tail_ready   [  NODES];
   flit_t node_scan_flit    [  NODES];
   logic  node_rsp_valid    [  NODES];
   logic  node_rsp_ready    [  NODES];
@@ -74,7 +76,12 @@ module tb_router;
     assign local_cmd[n].ready = node_cmd_ready[n];
     assign node_scan_valid[n] = local_scan[n].valid;
     assign node_scan_flit[n] = local_scan[n].flit;
-    assign local_scan[n].ready = node_scan_ready[n];
+    assign local_scan[n].ready = node_scan_accept[n];
+    // The scan unit stalls only a packet's first word, for want of a free half. A tail stall
+    // test holds off tails on a ready of their own.
+    assign node_scan_accept[n] = (tail_stall_percent != 0 && local_scan[n].flit.last
+        && !local_scan[n].flit.first) ? node_tail_ready[n]
+        : node_scan_ready[n] || (scan_unit_sink && !local_scan[n].flit.first);
     assign local_rsp[n].valid = node_rsp_valid[n];
     assign local_rsp[n].flit = node_rsp_flit[n];
     assign node_rsp_ready[n] = local_rsp[n].ready;
@@ -125,6 +132,8 @@ module tb_router;
   int          source_gap_percent;
   int          cmd_ready_percent;
   int          scan_ready_percent;
+  bit          scan_unit_sink;  // scan sinks take every word after a head at once
+  int          tail_stall_percent;  // chance that a scan sink holds off a tail for a clock
   int          hold_max;
   int          response_packets;  // per node and upstream
   int          response_start_percent;
@@ -326,6 +335,17 @@ module tb_router;
   int                       local_bypass      [NODES];
   logic                     rst_previous;
 
+  // SCAN TAIL ORDER
+  // Scan tails that node n has taken, and tails of scan packets taken by node n that router n has
+  // sent on, counted from reset. Link state decodes each packet on link n+1.
+  int                       scan_tails_taken  [NODES];
+  int                       scan_tails_sent   [NODES];
+  int                       scan_tails_held   [NODES];
+  int                       taken_earlier;
+  logic   [      NODES-1:0] link_takers       [NODES];
+  int                       link_word         [NODES];
+  bit                       link_scan         [NODES];
+
   // THROUGHPUT
   // Index 0 to NODES-1 local command, NODES to 2*NODES-1 local scan, then the two return sinks
   localparam int POINTS = 2 * NODES + 2;
@@ -415,8 +435,15 @@ module tb_router;
       cmd_return_credit <= 1'b0;
       rsp_return_credit <= 1'b0;
       for (int n = 0; n < NODES; n++) begin
+        scan_tails_taken[n] = 0;
+        scan_tails_sent[n] = 0;
+        scan_tails_held[n] = 0;
+        link_word[n] = 0;
+        link_scan[n] = 1'b0;
+        link_takers[n] = '0;
         node_cmd_ready[n] <= 1'b0;
         node_scan_ready[n] <= 1'b0;
+        node_tail_ready[n] <= 1'b0;
         node_rsp_valid[n] <= 1'b0;
         scan_hold[n] <= 1'b0;
         if (node_rsp_ready[n]) begin
@@ -590,7 +617,14 @@ module tb_router;
         if (node_scan_valid[n] && scan_hold[n]) begin
           fail($sformatf("node %0d offers a scan word while scan_hold is high", n));
         end
-        if (node_scan_valid[n] && node_scan_ready[n]) begin
+        taken_earlier = scan_tails_taken[n];
+        if (node_scan_valid[n] && node_scan_flit[n].last && !node_scan_accept[n]) begin
+          scan_tails_held[n]++;
+        end
+        if (node_scan_valid[n] && node_scan_accept[n]) begin
+          if (node_scan_flit[n].last) begin
+            scan_tails_taken[n]++;
+          end
           if (measure) begin
             note_word(NODES + n);
           end
@@ -613,6 +647,33 @@ module tb_router;
           end
         end
         node_scan_ready[n] <= chance(scan_ready_percent);
+        node_tail_ready[n] <= !chance(tail_stall_percent);
+
+        // Scan tail order
+        // The next router takes a word in the clock it is valid on the link. A scan tail for this
+        // node may be valid there only in a clock after the node has taken its own copy, so the
+        // count of taken tails from before this edge must cover it.
+        if (cmd_valid[n+1]) begin
+          command_t command;
+          command = command_t'(cmd_flit[n+1].data);
+          if (cmd_flit[n+1].first) begin
+            link_takers[n] = takers(route_t'(cmd_flit[n+1].data));
+            link_word[n]   = 0;
+            link_scan[n]   = 1'b0;
+          end else begin
+            link_word[n]++;
+          end
+          if (link_word[n] == 1) begin
+            link_scan[n] = (command.opcode == OP_SCAN_DATA);
+          end
+          if (cmd_flit[n+1].last && link_word[n] != 0 && link_scan[n] && link_takers[n][n]) begin
+            scan_tails_sent[n]++;
+            if (scan_tails_sent[n] > taken_earlier) begin
+              fail($sformatf(
+                   "router %0d sent scan tail %0d before its node took it", n, scan_tails_sent[n]));
+            end
+          end
+        end
 
         // Scan hold of the node controller
         scan_hold[n] <= (hold_count[n] > 0);
@@ -757,6 +818,8 @@ module tb_router;
     scan_ready_percent = 70;
     hold_max = 40;
     hold_fixed = 1'b0;
+    scan_unit_sink = 1'b0;
+    tail_stall_percent = 0;
     response_packets = 60;
     response_start_percent = 20;
     upstream_gap_percent = 20;
@@ -820,6 +883,28 @@ module tb_router;
         hold_max = 4;
       end
       "reset": reset_at = 3000;
+      "scan_tail": begin
+        // Short scan packets fit whole in the command buffer, so only the tail rule keeps the
+        // forward copy from running ahead of a node whose scan unit holds off a head.
+        scan_unit_sink = 1'b1;
+        commands = 300;
+        scan_percent = 60;
+        scan_max_payload = 24;
+        broadcast_percent = 50;
+        scan_ready_percent = 10;
+        hold_max = 100;
+      end
+      "tail_stall": begin
+        // The scan sinks take every word after a head at once but hold off tails at random, so
+        // the forward copy reaches each tail first and must wait there.
+        scan_unit_sink = 1'b1;
+        tail_stall_percent = 60;
+        commands = 300;
+        scan_percent = 60;
+        scan_max_payload = 24;
+        broadcast_percent = 50;
+        scan_ready_percent = 60;
+      end
       "tp_unicast", "tp_broadcast", "tp_scan", "tp_response", "latency", "scan_hold":
       set_unstalled();
       default: begin
@@ -928,6 +1013,32 @@ module tb_router;
         end
         if (first_cycle[NODES+2] >= hold_release_cycle[1]) begin
           fail("scan data did not reach node 2 while node 1 held its local copy");
+        end
+      end
+      "scan_tail": begin
+        int checked;
+        checked = 0;
+        for (int n = 0; n < NODES; n++) begin
+          checked += scan_tails_sent[n];
+        end
+        $display("scan tails checked against their node's copy: %0d", checked);
+        if (checked == 0) begin
+          fail("no scan tail passed a node that took the packet");
+        end
+      end
+      "tail_stall": begin
+        int checked;
+        int held;
+        checked = 0;
+        held = 0;
+        for (int n = 0; n < NODES; n++) begin
+          checked += scan_tails_sent[n];
+          held += scan_tails_held[n];
+        end
+        $display("scan tails checked against their node's copy: %0d, clocks a tail was held: %0d",
+                 checked, held);
+        if (checked == 0 || held == 0) begin
+          fail("no scan tail was held at a node that took the packet");
         end
       end
       default: ;

@@ -1,11 +1,13 @@
 TEST_TARGETS += test-scan
+COVERAGE_DATA_large += $(COVERAGE_BUILD)/scan/sim/large/*.log.dat
+COVERAGE_DATA_small += $(COVERAGE_BUILD)/scan/sim/small/*.log.dat
 
 # One node's scan unit on each build, against chain models and a reference MISR in the bench.
-SCAN_OUT := $(BUILD)/scan
+SCAN_OUT := $(TEST_BUILD)/scan
 SCAN_FILES = -f rtl/pkg_$(1).f -f rtl/if/if.f -f rtl/common/common.f -f rtl/scan/scan.f \
 	-f rtl/sva/scan_sva.f dv/tb/scan/tb_scan.sv
 SCAN_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.sv rtl/scan/*.sv \
-	rtl/sva/tmb_scan_*.sv rtl/*.f rtl/*/*.f dv/tb/scan/*)
+	rtl/sva/tmb_scan_*.sv rtl/*.f rtl/*/*.f dv/tb/scan/*) $(COVERAGE_DEPS)
 SCAN_TESTS := small:verdicts:1 small:verdicts:2 small:verdicts:3 small:back_to_back:1 \
 	small:back_to_back:2 small:staging:1 small:staging:2 small:compare:1 \
 	small:compare:2 small:efficiency:1 large:verdicts:11 large:verdicts:12 large:verdicts:13 \
@@ -31,25 +33,13 @@ endef
 
 $(SCAN_OUT)/sim/%/Vtb_scan: $(SCAN_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(call SCAN_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(call SCAN_FILES,$*) \
 	  --top-module tb_scan -Mdir $(@D)
 
-$(SCAN_OUT)/cov/%/Vtb_scan: $(SCAN_DEPS)
-	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert --coverage-line --coverage-user \
-	  $(call SCAN_FILES,$*) --top-module tb_scan -Mdir $(@D)
-
-.PHONY: build-scan test-scan cov-scan
+.PHONY: build-scan test-scan
 
 build-scan: $(SCAN_OUT)/sim/small/Vtb_scan $(SCAN_OUT)/sim/large/Vtb_scan
 
 test-scan: $(SCAN_OUT)/sim/small/Vtb_scan $(SCAN_OUT)/sim/large/Vtb_scan
-	$(call scan_run,$(SCAN_OUT)/sim,)
-
-cov-scan: $(SCAN_OUT)/cov/small/Vtb_scan $(SCAN_OUT)/cov/large/Vtb_scan
-	rm -f $(SCAN_OUT)/cov/*/*.dat
-	$(call scan_run,$(SCAN_OUT)/cov,\
-	  +verilator+coverage+file+$(SCAN_OUT)/cov/$$build/$$name-$$seed.dat)
-	verilator_coverage --write $(SCAN_OUT)/cov/scan.dat $(SCAN_OUT)/cov/*/*.dat
-	verilator_coverage --annotate $(SCAN_OUT)/cov/annotated --annotate-min 1 \
-	  $(SCAN_OUT)/cov/scan.dat | tail -3
+	@rm -f $(SCAN_OUT)/sim/*/*.log.dat
+	$(call scan_run,$(SCAN_OUT)/sim,$(if $(COVERAGE_FLAGS),+verilator+coverage+file+$$log.dat))

@@ -1,13 +1,17 @@
 TEST_TARGETS += test-slice
 
+# The slice bench runs the array shapes of both builds, so its data counts toward each
+COVERAGE_DATA_large += $(COVERAGE_BUILD)/slice/sim/slice.dat
+COVERAGE_DATA_small += $(COVERAGE_BUILD)/slice/sim/slice.dat
+
 # One simulation runs every array shape of the builds plus the corners of the parameter range, each
 # slice on its own fixed seed, with the bound checkers on.
-SLICE_OUT := $(BUILD)/slice
+SLICE_OUT := $(TEST_BUILD)/slice
 SLICE_FILES := -f rtl/pkg_large.f -f rtl/if/if.f -f rtl/array/array.f -f rtl/sva/array_sva.f \
 	-f dv/tb/slice/slice.f
 SLICE_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/array/*.sv rtl/array/array.f \
-	rtl/sva/tmb_march_seq_checker.sv rtl/sva/tmb_mem_wrap_checker.sv rtl/sva/array_sva.f \
-	dv/tb/slice/*)
+	rtl/sva/tmb_march_seq_checker.sv rtl/sva/tmb_mem_wrap_checker.sv rtl/sva/tmb_march_seq_cover.sv \
+	rtl/sva/tmb_mem_wrap_cover.sv rtl/sva/array_sva.f dv/tb/slice/*) $(COVERAGE_DEPS)
 
 # Runs the bench binary $(1) with the extra arguments $(2) and prints the closing count.
 define slice_run
@@ -24,23 +28,15 @@ endef
 
 $(SLICE_OUT)/sim/Vtb_slice: $(SLICE_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 $(SLICE_FILES) \
-	  --top-module tb -Mdir $(@D) -o Vtb_slice > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 $(COVERAGE_FLAGS) \
+	  $(SLICE_FILES) --top-module tb -Mdir $(@D) -o Vtb_slice > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
 
-$(SLICE_OUT)/cov/Vtb_slice: $(SLICE_DEPS)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 --coverage-line \
-	  --coverage-user $(SLICE_FILES) --top-module tb -Mdir $(@D) -o Vtb_slice \
-	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
-
-.PHONY: test-slice cov-slice
+.PHONY: test-slice
 
 build-slice: $(SLICE_OUT)/sim/Vtb_slice
 
 test-slice: $(SLICE_OUT)/sim/Vtb_slice
-	$(call slice_run,$(SLICE_OUT)/sim/Vtb_slice,)
-
-cov-slice: $(SLICE_OUT)/cov/Vtb_slice
-	$(call slice_run,$(SLICE_OUT)/cov/Vtb_slice,+verilator+coverage+file+$(SLICE_OUT)/cov/slice.dat)
-	verilator_coverage --annotate $(SLICE_OUT)/cov/annotated --annotate-min 1 \
-	  $(SLICE_OUT)/cov/slice.dat | tail -3
+	@rm -f $(SLICE_OUT)/sim/slice.dat
+	$(call slice_run,$(SLICE_OUT)/sim/Vtb_slice,\
+	  $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(SLICE_OUT)/sim/slice.dat))

@@ -23,6 +23,8 @@ module slice_harness
 
   // Issue to compare result in the cycle budget: request register, read latency, two compare stages
   localparam int ISSUE_TO_RESULT = 1 + LATENCY + 2;
+  // Compare result to DONE or STOPPED: the fail capture's halt, then the state
+  localparam int RESULT_TO_DONE = 2;
   localparam string RAM_SCOPE = TWO_PORT ? "g_two_port" : "g_single_port";
 
   // DESIGN UNDER TEST
@@ -400,9 +402,9 @@ module slice_harness
         address_stopped = 1'b0;
         request_in_running = 1'b0;
       end else begin
-        // The halt of the final read may reach a DONE array, which still reports its cause
-        if (!cause_locked && (state == ARRAY_RUNNING || state == ARRAY_WAITING ||
-                              (state == ARRAY_DONE && fail_fb.halt)) && (ctrl.stop || fail_fb.halt)) begin
+        if (state == ARRAY_DONE && fail_fb.halt) error("halt reached a DONE array");
+        if (!cause_locked && (state == ARRAY_RUNNING || state == ARRAY_WAITING) &&
+            (ctrl.stop || fail_fb.halt)) begin
           cause_locked = 1'b1;
           expected_cause = fail_fb.halt ? fail_fb.halt_cause : STOP_COMMAND;
           request_in_running = state == ARRAY_RUNNING;
@@ -425,6 +427,47 @@ module slice_harness
         done_seen  = 1'b1;
         done_cycle = cycle;
       end
+    end
+  end
+
+  // STATUS WATCH
+  // While a test sets watch_status, the status is sampled every clock as a READ_STATUS would take
+  // it. From the first DONE clock on, the stop cause must be the expected one and the cause and
+  // point must never change.
+  bit                              watch_status;
+  stop_cause_e                     watch_expected;
+  bit                              watch_done;
+  int                              watch_done_clocks;
+  stop_cause_e                     watch_cause;
+  logic        [ ELEMENT_BITS-1:0] watch_element;
+  logic        [OP_INDEX_BITS-1:0] watch_op;
+  logic        [     ROW_BITS-1:0] watch_row;
+
+  always @(posedge clk) begin
+    if (watch_status && !rst && ctrl.state == ARRAY_DONE) begin
+      if (!watch_done) begin
+        watch_done = 1'b1;
+        watch_cause = ctrl.stop_cause;
+        watch_element = ctrl.stop_element;
+        watch_op = ctrl.stop_op;
+        watch_row = ctrl.stop_row;
+        if (ctrl.stop_cause != watch_expected) begin
+          error($sformatf(
+                "first DONE clock shows stop cause %s, expected %s",
+                ctrl.stop_cause.name(),
+                watch_expected.name()
+                ));
+        end
+      end else if (ctrl.stop_cause != watch_cause || ctrl.stop_element != watch_element ||
+                   ctrl.stop_op != watch_op || ctrl.stop_row != watch_row) begin
+        error($sformatf(
+              "status changed %0d clocks into DONE: cause %s, was %s",
+              watch_done_clocks,
+              ctrl.stop_cause.name(),
+              watch_cause.name()
+              ));
+      end
+      watch_done_clocks++;
     end
   end
 
@@ -671,8 +714,7 @@ module slice_harness
       if (!ctrl.power_request) error("power request low while started");
 
       if (state == ARRAY_STOPPED) begin
-        // Late fails may still change the cause, so look a few cycles later
-        idle_cycles(4);
+        // The cause and point must be final in the first STOPPED clock
         stop_count++;
         expected_index = issue_index;
         if (request_in_running && !address_stopped && expected_index < reference.entries.size() &&
@@ -734,8 +776,8 @@ module slice_harness
     if (ctrl.power_request || test_active) error("power request or test_active high at DONE");
     // The status keeps the cause of the latest stop of the run
     if (ctrl.stop_cause != expected_cause) begin
-      error($sformatf("stop cause %s at DONE, expected %s", ctrl.stop_cause.name(),
-                      expected_cause.name()));
+      error($sformatf(
+            "stop cause %s at DONE, expected %s", ctrl.stop_cause.name(), expected_cause.name()));
     end
     if (ctrl.fail_seen != (knob_stop_on_fail && any_fail)) begin
       error($sformatf("fail_seen %0d, expected %0d", ctrl.fail_seen, knob_stop_on_fail && any_fail
@@ -754,16 +796,18 @@ module slice_harness
               last_issue_cycle - first_issue_cycle + 1
               ));
       end
-      if (done_cycle - last_issue_cycle != longint'(ISSUE_TO_RESULT + 1)) begin
+      if (done_cycle - last_issue_cycle != longint'(ISSUE_TO_RESULT + RESULT_TO_DONE)) begin
         error($sformatf(
               "last issue to DONE %0d cycles, expected %0d",
               done_cycle - last_issue_cycle,
-              ISSUE_TO_RESULT + 1
+              ISSUE_TO_RESULT + RESULT_TO_DONE
               ));
       end
-      if (ctrl.run_cycles != 32'(reference.op_count + ISSUE_TO_RESULT)) begin
+      if (ctrl.run_cycles != 32'(reference.op_count + ISSUE_TO_RESULT + RESULT_TO_DONE - 1)) begin
         error($sformatf(
-              "run_cycles %0d, expected %0d", ctrl.run_cycles, reference.op_count + ISSUE_TO_RESULT
+              "run_cycles %0d, expected %0d",
+              ctrl.run_cycles,
+              reference.op_count + ISSUE_TO_RESULT + RESULT_TO_DONE - 1
               ));
       end
       $display("BUDGET depth %0d width %0d latency %0d %0s view: %0s", DEPTH, WIDTH, LATENCY,
@@ -980,6 +1024,130 @@ module slice_harness
     end_test();
   endtask
 
+  // FUNCTIONAL ACCESS ACROSS A RESET
+  // The core reset clears the repair register in its first clock and leaves the array contents, so
+  // the model writes through the repair held before each clock and reads through the one after it.
+  task automatic test_functional_reset(bit repaired);
+    repair_t value;
+    int rows[$];
+    int due_rows[$];
+    int due_at[$];
+    data_word_t due[$];
+    data_word_t data;
+    bit from_spare;
+    bit write;
+    bit read;
+    int write_row;
+    int read_row;
+    int lead;
+    int reset_clocks;
+    int tail;
+    int total;
+    int target;
+    repair_t write_repair;
+    begin_test($sformatf("functional_across_reset%0s", repaired ? "_repaired" : ""));
+    value = '0;
+    if (repaired) begin
+      value = random_repair();
+      value.row0 = '{valid: 1'b1, row: ROW_BITS'(random.range(0, DEPTH - 1))};
+      if (random.chance(50))
+        value.row1 = '{valid: 1'b1, row: ROW_BITS'(random.range(0, DEPTH - 1))};
+    end
+    if (value.row0.valid) rows.push_back(int'(value.row0.row));
+    if (value.row1.valid) rows.push_back(int'(value.row1.row));
+    while (rows.size() < 8) rows.push_back(random.range(0, DEPTH - 1));
+
+    // Main rows first, then the spare rows through the repair
+    for (int pass = 0; pass < 2; pass++) begin
+      set_repair(pass == 0 ? repair_t'('0) : value);
+      reference.repair = repair_now;
+      foreach (rows[i]) begin
+        data = data_word_t'(random.word(WIDTH));
+        func_write = 1'b1;
+        func_write_addr = ROW_BITS'(rows[i]);
+        func_write_data = data;
+        reference.logical_write(rows[i], data);
+        @(negedge clk);
+      end
+      func_write = 1'b0;
+    end
+
+    // Traffic before, during and after the reset
+    lead = random.range(1, 3);
+    reset_clocks = random.range(1, 5);
+    tail = random.range(3, 6);
+    total = lead + reset_clocks + tail;
+    target = rows[random.range(0, rows.size()-1)];
+    for (int k = 0; k < total + LATENCY; k++) begin
+      rst = k >= lead && k < lead + reset_clocks;
+      write = k < total && random.chance(60);
+      write_row = rows[random.range(0, rows.size()-1)];
+      read = k < total && random.chance(70);
+      read_row = rows[random.range(0, rows.size()-1)];
+
+      // A write in the clock before the last reset clock, read back in the last one
+      if (k == lead + reset_clocks - 2) begin
+        write = 1'b1;
+        write_row = target;
+      end
+      if (k == lead + reset_clocks - 1) begin
+        read = 1'b1;
+        read_row = target;
+        write = write && TWO_PORT;
+      end
+      if (!TWO_PORT && write) read = 1'b0;
+
+      data = data_word_t'(random.word(MAX_DATA_BITS));
+      func_write = write;
+      func_write_addr = ROW_BITS'(write_row);
+      func_write_data = data;
+      func_read = read;
+      func_read_addr = ROW_BITS'(read_row);
+
+      // Repair in force before and after this clock
+      write_repair = repair_now;
+      if (rst) repair_now = '0;
+      if (read) begin
+        reference.repair = repair_now;
+        due.push_back(reference.logical_read(read_row, from_spare));
+        due_rows.push_back(read_row);
+        due_at.push_back(k + LATENCY - 1);
+      end
+      if (write) begin
+        reference.repair = write_repair;
+        reference.logical_write(write_row, data & ((data_word_t'(1) << WIDTH) - 1));
+      end
+      reference.repair = repair_now;
+      @(negedge clk);
+      if (test_active) error("test_active high around a reset");
+      while (due_at.size() > 0 && due_at[0] == k) begin
+        if (func_read_data != due[0]) begin
+          error($sformatf(
+                "functional read of row %0d %0s the reset: got %h, expected %h",
+                due_rows[0],
+                k < lead ? "before" : k < lead + reset_clocks ? "in" : "after",
+                func_read_data,
+                due[0]
+                ));
+        end
+        void'(due.pop_front());
+        void'(due_rows.pop_front());
+        void'(due_at.pop_front());
+      end
+    end
+    func_write = 1'b0;
+    func_read = 1'b0;
+    rst = 1'b0;
+    if (wrap_ctrl.repair_active != '0) error("reset did not clear the repair register");
+
+    // The repair restored, every row reads the data written through it
+    set_repair(value);
+    reference.repair = repair_now;
+    foreach (rows[i]) expect_read(rows[i]);
+    functional_read_all();
+    end_test();
+  endtask
+
   // MARCH TESTS
   task automatic test_march_budget(bit raw, bit diagnosis);
     begin_test($sformatf(
@@ -1181,6 +1349,39 @@ module slice_harness
     end_test();
   endtask
 
+  // Only the final read fails, and the status is watched every clock around DONE
+  task automatic test_final_read_status(bit diagnosis, bit raw);
+    int kinds[8];
+    bit polarities[8];
+    begin_test(
+        $sformatf(
+        "final_read_fail_status_every_clock%0s%0s", diagnosis ? "_diagnosis" : "", raw ? "_raw" : ""
+        ));
+    algorithm.delete();
+    kinds = '{default: int'(OP_KIND_WRITE)};
+    polarities = '{default: 1'b0};
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    kinds[0] = int'(OP_KIND_READ);
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    knob_stop_on_fail = 1'b1;
+    knob_diagnosis = diagnosis;
+    knob_raw = raw;
+    knob_check_gaps = 1'b0;
+    main_faults.add(DEPTH - 1, random.range(0, WIDTH - 1), 1'b1);
+    watch_expected = STOP_FAIL;
+    watch_done = 1'b0;
+    watch_done_clocks = 0;
+    watch_status = 1'b1;
+    run_algorithm(0, 1'b0);
+    watch_status = 1'b0;
+    if (!watch_done) error("DONE never seen by the status watch");
+    else if (watch_done_clocks < 4) error("status watched for too few DONE clocks");
+    if (ctrl.stop_element != '0 || ctrl.stop_op != '0 || ctrl.stop_row != '0) begin
+      error("stop point past the last operation is not zero");
+    end
+    end_test();
+  endtask
+
   task automatic test_stop_waiting(bit resume_before_grant);
     begin_test($sformatf("stop_while_waiting%0s", resume_before_grant ? "_resume_first" : ""));
     march_c_minus();
@@ -1224,6 +1425,110 @@ module slice_harness
     idle_cycles(4);
     if (issued_ops != reference.op_count || result_index != reference.results.size()) begin
       error("operations or results missing after stop while waiting");
+    end
+    end_test();
+  endtask
+
+  // A stop during a pause takes effect at the end of the pause, and the array reports STOPPING
+  // from the stop on. Without a pending stop the request comes in the last clock of the pause.
+  task automatic test_stop_in_pause(bit pending);
+    int kinds[8];
+    bit polarities[8];
+    int length;
+    int last_clock;
+    int stop_clock;
+    int stop_index;
+    longint deadline;
+    entry_t entry;
+    begin_test($sformatf("stop_in_pause%0s", pending ? "_pending" : "_last_clock"));
+    algorithm.delete();
+    kinds = '{default: int'(OP_KIND_WRITE)};
+    polarities = '{default: random.chance(50)};
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    length = random.range(pending ? 2 : 0, 24);
+    algorithm.push_back(pause_element(length));
+    kinds[0] = int'(OP_KIND_READ);
+    algorithm.push_back(march_element(addr_order_e'(random.range(0, 3)), 1, kinds, polarities));
+    stride = random.range(0, ADDR_BITS - 1);
+    knob_check_gaps = 1'b0;
+    ctrl.elements = '0;
+    foreach (algorithm[e]) ctrl.elements[e] = algorithm[e];
+    ctrl.element_count = 5'(algorithm.size());
+    ctrl.stride_log2 = STRIDE_BITS'(stride);
+    ctrl.flags = '0;
+    reference.repair = repair_now;
+    reference.build(algorithm, stride);
+    reference.run(1'b0, BG_SOLID, '0);
+    issue_index  = 0;
+    issued_ops   = 0;
+    result_index = 0;
+    bp_expected.delete();
+
+    // The stop point is the first operation after the pause
+    stop_index = 0;
+    while (stop_index < reference.entries.size() && !reference.entries[stop_index].pause) begin
+      stop_index++;
+    end
+    stop_index++;
+    entry = reference.entries[stop_index];
+
+    pulse(ctrl.start);
+    deadline = cycle + 4 * DEPTH + 200;
+    while (issued_ops < DEPTH && cycle < deadline) @(negedge clk);
+
+    // Now in the first clock of the pause
+    last_clock = (length == 0) ? 1 : length;
+    stop_clock = pending ? random.range(1, last_clock - 1) : last_clock;
+    for (int clock = 1; clock <= last_clock; clock++) begin
+      if (ctrl.state != (clock > stop_clock ? ARRAY_STOPPING : ARRAY_RUNNING)) begin
+        error($sformatf(
+              "pause clock %0d of %0d, stop in clock %0d: state %s",
+              clock,
+              last_clock,
+              stop_clock,
+              ctrl.state.name()
+              ));
+      end
+      ctrl.stop = clock == stop_clock || (pending && clock == last_clock && random.chance(50));
+      @(negedge clk);
+      ctrl.stop = 1'b0;
+    end
+
+    // STOPPING until the writes before the pause have drained
+    for (
+        int clock = 0;
+        clock < ISSUE_TO_RESULT + RESULT_TO_DONE && ctrl.state != ARRAY_STOPPED;
+        clock++
+    ) begin
+      if (ctrl.state != ARRAY_STOPPING) begin
+        error($sformatf("state %s %0d clocks after the pause", ctrl.state.name(), clock));
+      end
+      @(negedge clk);
+    end
+    if (ctrl.state != ARRAY_STOPPED) error("array not stopped after the pause and the drain");
+    if (issued_ops != DEPTH) error($sformatf("%0d operations issued before the stop", issued_ops));
+    if (ctrl.stop_cause != STOP_COMMAND) error($sformatf("stop cause %s", ctrl.stop_cause.name()));
+    if (int'(ctrl.stop_element) != entry.element || int'(ctrl.stop_op) != entry.op ||
+        int'(ctrl.stop_row) != entry.row) begin
+      error($sformatf(
+            "stop point e%0d o%0d row %0d, expected e%0d o%0d row %0d",
+            ctrl.stop_element,
+            ctrl.stop_op,
+            ctrl.stop_row,
+            entry.element,
+            entry.op,
+            entry.row
+            ));
+    end
+
+    idle_cycles(random.range(0, 10));
+    pulse(ctrl.resume);
+    deadline = cycle + 4 * DEPTH + 200;
+    while (ctrl.state != ARRAY_DONE && cycle < deadline) @(negedge clk);
+    if (ctrl.state != ARRAY_DONE) error("array never finished after the resume");
+    idle_cycles(4);
+    if (issued_ops != reference.op_count || result_index != reference.results.size()) begin
+      error("operations or results missing after a stop in a pause");
     end
     end_test();
   endtask
@@ -1335,6 +1640,7 @@ module slice_harness
     passed = 0;
     failed = 0;
     finished = 1'b0;
+    watch_status = 1'b0;
     cycle = 0;
     issue_index = 0;
     result_index = 0;
@@ -1348,6 +1654,8 @@ module slice_harness
     test_chain();
     test_functional();
     test_isolation();
+    test_functional_reset(1'b0);
+    test_functional_reset(1'b1);
     test_march_budget(1'b1, 1'b0);
     test_march_budget(1'b0, 1'b0);
     test_march_budget(1'b1, 1'b1);
@@ -1361,9 +1669,13 @@ module slice_harness
     test_last_address(1'b0);
     test_last_address(1'b1);
     test_final_read_fail();
+    test_final_read_status(1'b0, 1'b0);
+    test_final_read_status(1'b1, 1'b1);
     test_stop_waiting(1'b0);
     test_stop_waiting(1'b1);
     test_stop_then_clear();
+    test_stop_in_pause(1'b0);
+    test_stop_in_pause(1'b1);
     test_pauses();
     test_reset_mid_run();
     for (int i = 0; i < RANDOM_RUNS; i++) test_random(i);

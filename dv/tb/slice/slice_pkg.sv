@@ -260,11 +260,12 @@ package slice_pkg;
       return value;
     endfunction
 
+    // A repaired row is written in its spare row and in the main row
     function void logical_write(int row, data_word_t data);
       int spare;
       spare = spare_of(row);
       if (spare >= 0) spare_memory[spare] = to_physical(data);
-      else main_memory[row] = to_physical(data);
+      main_memory[row] = to_physical(data);
     endfunction
 
     function data_word_t logical_read(int row, output bit from_spare);

@@ -71,6 +71,8 @@ module tb_async_fifo;
   always @(posedge write_clk) write_edges++;
   always @(posedge read_clk) read_edges++;
 
+  bit replaying = 1'b0;
+
   // RESULTS
   int checks = 0;
   int errors = 0;
@@ -120,8 +122,10 @@ module tb_async_fifo;
       pushes++;
       next_value++;
     end
-    write_valid <= ($urandom_range(3, 0) != 0);
-    write_data  <= next_value;
+    if (!replaying) begin
+      write_valid <= ($urandom_range(3, 0) != 0);
+    end
+    write_data <= next_value;
   end
 
   always @(posedge read_clk) begin
@@ -146,7 +150,9 @@ module tb_async_fifo;
         last_popped = read_data;
       end
     end
-    read_ready <= ($urandom_range(2, 0) != 0);
+    if (!replaying) begin
+      read_ready <= ($urandom_range(2, 0) != 0);
+    end
   end
 
   // EVENTS
@@ -184,27 +190,8 @@ module tb_async_fifo;
     #1 read_flush = 1'b0;
   endtask
 
-  // MAIN
-  int unsigned seed;
-
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
-    write_period = 2 * $urandom_range(20000, 1000);
-    read_period  = 2 * $urandom_range(20000, 1000);
-    $display("seed %0d, periods %0d ps and %0d ps", seed, write_period, read_period);
-    fork
-      begin
-        repeat (5) @(posedge write_clk);
-        #1 write_rst = 1'b0;
-      end
-      begin
-        repeat (5) @(posedge read_clk);
-        #1 read_rst = 1'b0;
-      end
-    join
+  // RANDOM EVENTS
+  task automatic run_events();
     for (int k = 0; k < EVENTS; k++) begin
       #($urandom_range(400, 0) * 1000);
       unique case ($urandom_range(
@@ -242,6 +229,234 @@ module tb_async_fifo;
           join
         end
       endcase
+    end
+  endtask
+
+  // DIRECTED PHASES
+  // One side starts a clear with a flush, and when its handshake reaches the chosen phase one of
+  // the two sides is reset or flushed. Both sides must then run again and every later word must
+  // arrive. In half the cases the starting side is flushed again in its first clock of running, while
+  // values of the earlier handshake may still be in flight. Each case runs with a fast and a slow
+  // peer in both directions.
+  localparam int PHASES = 5;
+  localparam int unsigned FAST_PERIOD = 2000;
+  localparam int unsigned SLOW_PERIOD = 38000;
+  localparam longint SETTLE_TIME = 64'd4_000_000;  // 100 slow clocks
+
+  int unsigned phase_cases = 0;
+  int unsigned phase_hits = 0;
+
+  function automatic int side_state(bit read_side);
+    return read_side ? int'(dut.read_state) : int'(dut.write_state);
+  endfunction
+
+  task automatic wait_side_edge(bit read_side);
+    if (read_side) begin
+      @(posedge read_clk);
+    end else begin
+      @(posedge write_clk);
+    end
+  endtask
+
+  task automatic start_clear(bit read_side);
+    if (read_side) begin
+      read_flush_pulse();
+    end else begin
+      write_flush_pulse();
+    end
+  endtask
+
+  // Starts at once, not at the victim's next edge, so that it lands in the phase just seen
+  task automatic clear_now(bit read_side, bit flush);
+    #1;
+    if (read_side && flush) begin
+      read_flush = 1'b1;
+    end else if (read_side) begin
+      read_rst = 1'b1;
+    end else if (flush) begin
+      write_flush = 1'b1;
+    end else begin
+      write_rst = 1'b1;
+    end
+    wait_side_edge(read_side);
+    record_clear();
+    wait_side_edge(read_side);
+    #1;
+    read_flush  = 1'b0;
+    read_rst    = 1'b0;
+    write_flush = 1'b0;
+    write_rst   = 1'b0;
+  endtask
+
+  function automatic bit side_active(bit read_side);
+    return read_side ? read_active : write_active;
+  endfunction
+
+  task automatic phase_case(bit starter, int phase, bit victim, bit flush, bit again);
+    bit reached = 1'b0;
+    longint waited = 0;
+    phase_cases++;
+    start_clear(starter);
+    while (!reached && waited < 400) begin
+      if (side_state(starter) == phase) begin
+        reached = 1'b1;
+      end else begin
+        wait_side_edge(starter);
+        waited++;
+      end
+    end
+    if (reached) begin
+      phase_hits++;
+      clear_now(victim, flush);
+    end
+    waited = 0;
+    while (again && !side_active(
+        starter
+    ) && waited < 400) begin
+      wait_side_edge(starter);
+      waited++;
+    end
+    if (again) begin
+      clear_now(starter, 1'b1);
+    end
+    #(SETTLE_TIME);
+    check(write_active && read_active, $sformatf(
+          "no run after a %s of the %s side in phase %0d of a %s clear",
+          flush ? "flush" : "reset",
+          victim ? "read" : "write",
+          phase,
+          starter ? "read" : "write"
+          ));
+  endtask
+
+  task automatic run_phases();
+    for (int ratio = 0; ratio < 2; ratio++) begin
+      write_period = ratio == 0 ? FAST_PERIOD : SLOW_PERIOD;
+      read_period  = ratio == 0 ? SLOW_PERIOD : FAST_PERIOD;
+      for (int starter = 0; starter < 2; starter++) begin
+        for (int phase = 0; phase < PHASES; phase++) begin
+          for (int victim = 0; victim < 2; victim++) begin
+            for (int flush = 0; flush < 2; flush++) begin
+              for (int again = 0; again < 2; again++) begin
+                phase_case(starter[0], phase, victim[0], flush[0], again[0]);
+              end
+            end
+          end
+        end
+      end
+    end
+    check(phase_hits == phase_cases, $sformatf("%0d of %0d phases reached", phase_hits, phase_cases
+          ));
+  endtask
+
+  // PROOF TRACE
+  // A counterexample of the clearing proof against the three-phase handshake, one row of inputs
+  // per step: write_clk, read_clk, write_rst, read_rst, write_flush, read_flush, write_valid and
+  // read_ready. The read side ran on an acknowledge that the write side had sent before the read
+  // side's last clear began, and read a word that was never written.
+  localparam int TRACE_STEPS = 35;
+  localparam time TRACE_STEP_TIME = 10000;
+  localparam logic [7:0] TRACE[TRACE_STEPS] = '{
+      8'b00110000,
+      8'b11110000,
+      8'b10100000,
+      8'b01010000,
+      8'b10110000,
+      8'b01010000,
+      8'b10101000,
+      8'b01010000,
+      8'b10100000,
+      8'b01110000,
+      8'b10100000,
+      8'b01010000,
+      8'b10100000,
+      8'b01011000,
+      8'b10101010,
+      8'b11001010,
+      8'b10101010,
+      8'b01010110,
+      8'b10001110,
+      8'b00001110,
+      8'b11100010,
+      8'b00100010,
+      8'b01000000,
+      8'b10101110,
+      8'b00010010,
+      8'b10000010,
+      8'b01000010,
+      8'b10000010,
+      8'b11010010,
+      8'b00001011,
+      8'b01010010,
+      8'b10001011,
+      8'b01011000,
+      8'b10000001,
+      8'b01000000
+  };
+
+  task automatic run_trace();
+    replaying = 1'b1;
+    write_stopped = 1'b1;
+    read_stopped = 1'b1;
+    #(TRACE_STEP_TIME);
+    write_clk = 1'b0;
+    read_clk  = 1'b0;
+    for (int step = 0; step < TRACE_STEPS; step++) begin
+      {write_clk, read_clk} = TRACE[step][7:6];
+      #1;
+      {write_rst, read_rst, write_flush, read_flush, write_valid, read_ready} = TRACE[step][5:0];
+      if (TRACE[step][5:2] != '0) begin
+        record_clear();
+      end
+      #(TRACE_STEP_TIME - 1);
+    end
+    write_rst = 1'b0;
+    read_rst = 1'b0;
+    write_flush = 1'b0;
+    read_flush = 1'b0;
+    write_clk = 1'b0;
+    read_clk = 1'b0;
+    replaying = 1'b0;
+    write_period = FAST_PERIOD * 2;
+    read_period = FAST_PERIOD * 3;
+    write_stopped = 1'b0;
+    read_stopped = 1'b0;
+    #(SETTLE_TIME);
+    check(write_active && read_active, "no run after the proof trace");
+  endtask
+
+  // MAIN
+  int unsigned seed;
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "fifo";
+    end
+    void'($urandom(seed));
+    write_period = 2 * $urandom_range(20000, 1000);
+    read_period  = 2 * $urandom_range(20000, 1000);
+    $display("test %s, seed %0d, periods %0d ps and %0d ps", test_name, seed, write_period,
+             read_period);
+    fork
+      begin
+        repeat (5) @(posedge write_clk);
+        #1 write_rst = 1'b0;
+      end
+      begin
+        repeat (5) @(posedge read_clk);
+        #1 read_rst = 1'b0;
+      end
+    join
+    if (test_name == "phases") begin
+      run_phases();
+    end else if (test_name == "trace") begin
+      run_trace();
+    end else begin
+      run_events();
     end
 
     // With no more clears, every word written must come out

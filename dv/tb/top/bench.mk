@@ -1,17 +1,21 @@
 # Top-level tests: the C++ harness around tmb_top, built once per build
 TEST_TARGETS += test-top
+COVERAGE_DATA_large += $(COVERAGE_BUILD)/top/large/logs/*.dat
+COVERAGE_DATA_small += $(COVERAGE_BUILD)/top/small/logs/*.dat
 
-TOP_BUILD := $(BUILD)/top
+TOP_BUILD := $(TEST_BUILD)/top
 TOP_SUITE ?= dv/tests/cases/top_ci.txt
 TOP_LONG_SUITE ?= dv/tests/cases/top_long.txt
 TOP_KNOWN ?= dv/tests/cases/known_failing.txt
-TOP_TIMEOUT ?= 900
+# A test's wall-clock guard against a hang. The cycle watchdog decides a test's failure, and the
+# longest large-build test on a coverage build has taken 900 s on a crowded machine.
+TOP_TIMEOUT ?= 1800
 TOP_JOBS ?= $(shell nproc)
 TOP_SOURCES := $(abspath $(wildcard dv/harness/*.cpp) dv/ram/sram_model.cpp dv/ram/sram_registry.cpp \
                  $(wildcard dv/model/*.cpp) $(wildcard dv/tests/top/*.cpp))
 TOP_DEPENDS := $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/ram/*.h dv/model/*.h dv/tests/top/*.h) include/tmb_regs.h \
                $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv dv/ram/*.sv dv/ram/ram.f) \
-               dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv dv/tb/top/bench.mk
+               dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv dv/tb/top/bench.mk $(COVERAGE_DEPS)
 TOP_CFLAGS := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/ram -I$(CURDIR)/dv/model -I$(CURDIR)/include -DTMB_CHECK_DPI
 TOP_TRACE ?=
 
@@ -20,10 +24,23 @@ TOP_TRACE ?=
 build-top-large: $(TOP_BUILD)/large/Vtmb_harness_top
 build-top-small: $(TOP_BUILD)/small/Vtmb_harness_top
 
-# The harness top reports the build constants, so one set of C++ sources serves both builds
+# The harness top reports the build constants, so one set of C++ sources serves both builds. The
+# code that runs once at start (Verilator's Slow files, with every coverage point's registration) is
+# compiled without optimization, which takes minutes off each build of the large model.
+# Verilator would join its output files into one group per build job, and a single group of the large
+# model then held most of the build. The files are kept apart, so the compiler runs spread over every
+# core and a mutant copy recompiles only the files its change touches. The large model's clocked
+# block for its 64 fail slots is one function of several megabytes, which took one compiler run
+# 13 minutes, so long functions are split as well. Verilator leaves the job count
+# to a calling make that runs a job server, which would hold both models to that make's few jobs, so
+# its build runs with no make flags and takes every core.
+TOP_SPLIT ?= --output-groups 0 --output-split-cfuncs 5000
+
 $(TOP_BUILD)/%/Vtmb_harness_top: $(TOP_DEPENDS) dv/tmb_dv_%.f
 	mkdir -p $(TOP_BUILD)/$*
-	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(if $(TOP_TRACE),--trace-fst) --top-module tmb_harness_top \
+	MAKEFLAGS= $(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(if $(TOP_TRACE),--trace-fst) $(COVERAGE_FLAGS) $(TOP_SPLIT) \
+	  -MAKEFLAGS OPT_SLOW=-O0 \
+	  --top-module tmb_harness_top \
 	  -Mdir $(TOP_BUILD)/$* -f dv/tmb_dv_$*.f dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv $(TOP_SOURCES) \
 	  -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz
 
@@ -42,7 +59,7 @@ define top_suite
 	  if [ $$run = model ]; then \
 	    $(TOP_BUILD)/sram_model_test >$$log 2>&1 & \
 	  else \
-	    mkdir -p $(TOP_BUILD)/$$run/logs; \
+	    mkdir -p $(TOP_BUILD)/$$run/logs; rm -f $(TOP_BUILD)/$$run/logs/*.dat; \
 	    $(TOP_BUILD)/$$run/Vtmb_harness_top --build $$run --suite $(3) --known $(TOP_KNOWN) --jobs $(TOP_JOBS) \
 	      --job-tokens $(TOP_BUILD)/tokens-$(1) --timeout $(TOP_TIMEOUT) --log-dir $(TOP_BUILD)/$$run/logs \
 	      --openocd-dir $(CURDIR)/dv/openocd >$$log 2>&1 & \

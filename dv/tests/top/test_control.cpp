@@ -270,3 +270,159 @@ TMB_TEST(full_run_bound, 100000000) {
   session.set_budget(static_cast<uint32_t>(session.build().budget_reset));
   session.finish();
 }
+
+// PARAMETER AND STATE ERRORS OF THE NODE AND ROOT COMMANDS
+
+TMB_TEST(param_errors, 20000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const bool directed = harness.options().seed == 1;
+  const int nodes = session.nodes();
+  const int node = nodes - 1;
+  const int other = 0;
+  const uint32_t all = session.all_nodes();
+  int checked = 0;
+
+  // Each answer is compared with the model by the bridge, and its status with the rule here
+  bool parallel_only = directed;
+  auto expect = [&](uint32_t route, uint32_t opcode, std::vector<uint32_t> payload, uint32_t status,
+                    const std::string& what) {
+    const int port = parallel_only || !harness.chance(0.25) ? kParallel : kTapPort;
+    const Packet response = bridge.command(route, opcode, std::move(payload), port);
+    harness.check(response.status() == status, what + ": " + response.describe() + ", expected status " +
+                                                    std::to_string(status));
+    checked++;
+    return response;
+  };
+  const uint32_t production = start_flags(false, true, false, TMB_BG_SOLID);
+  const std::vector<uint32_t> plain{march_element(TMB_ORDER_UP, {kW0}), march_element(TMB_ORDER_UP, {kR0})};
+
+  // START before any algorithm, alone and in a multicast with a configured node
+  expect(to_node(node, 1u << 3), TMB_OP_START, {production, 0}, TMB_ST_PARAM_ERROR, "START with no algorithm");
+  session.configure(to_node(other), plain);
+  if (nodes > 1) {
+    const Packet merged = expect(to_nodes((1u << other) | (1u << node), 1u << 3), TMB_OP_START, {production, 0},
+                                 TMB_ST_NODE_ERROR, "multicast START with one node unconfigured");
+    harness.check(merged.payload.size() == 3 && (merged.payload[0] >> 16) == (1u << node),
+                  "multicast START error bitmap: " + merged.describe());
+    session.run({other * 4 + 3}, 400000);
+  }
+
+  // CONFIG_ALG: count, length, stride, operation kind and reserved fields
+  const int narrow_bits = std::min({session.slot(0).addr_bits, session.slot(1).addr_bits, session.slot(2).addr_bits,
+                                    session.slot(3).addr_bits});
+  expect(to_node(node), TMB_OP_CONFIG_ALG, {0u, plain[0]}, TMB_ST_PARAM_ERROR, "CONFIG_ALG with a count of 0");
+  expect(to_node(node), TMB_OP_CONFIG_ALG, std::vector<uint32_t>(17, plain[0]), TMB_ST_PARAM_ERROR,
+         "CONFIG_ALG with a march element for a header");
+  {
+    std::vector<uint32_t> sixteen(17, plain[0]);
+    sixteen[0] = 17;
+    expect(to_node(node), TMB_OP_CONFIG_ALG, sixteen, TMB_ST_PARAM_ERROR, "CONFIG_ALG count 17 in a 17-word payload");
+  }
+  expect(to_node(node), TMB_OP_CONFIG_ALG, {2u, plain[0]}, TMB_ST_PARAM_ERROR, "CONFIG_ALG one element short");
+  expect(to_node(node), TMB_OP_CONFIG_ALG, algorithm(plain, static_cast<uint32_t>(narrow_bits)), TMB_ST_PARAM_ERROR,
+         "CONFIG_ALG stride exponent of the narrowest slot's address width");
+  expect(to_node(node), TMB_OP_CONFIG_ALG, algorithm({march_element(TMB_ORDER_UP, {6u})}), TMB_ST_PARAM_ERROR,
+         "CONFIG_ALG with operation kind 3");
+  expect(to_node(node), TMB_OP_CONFIG_ALG, {1u | (1u << 5), plain[0]}, TMB_ST_PARAM_ERROR,
+         "CONFIG_ALG with a reserved header bit");
+  expect(to_node(node), TMB_OP_CONFIG_ALG, {1u, plain[0] | 1u}, TMB_ST_PARAM_ERROR,
+         "CONFIG_ALG with a reserved element bit");
+  expect(to_node(node), TMB_OP_CONFIG_ALG, {1u, pause_element(10) | (1u << 24)}, TMB_ST_PARAM_ERROR,
+         "CONFIG_ALG with a pause element's reserved bit");
+  session.ok(to_node(node), TMB_OP_CONFIG_ALG, algorithm(plain, static_cast<uint32_t>(narrow_bits - 1)));
+  session.configure(to_node(node), plain);
+
+  // START payload
+  expect(to_node(node, 1u << 3), TMB_OP_START, {production}, TMB_ST_PARAM_ERROR, "START of one word");
+  expect(to_node(node, 1u << 3), TMB_OP_START, {production | (1u << 6), 0}, TMB_ST_PARAM_ERROR,
+         "START with a reserved bit");
+  expect(to_node(node, 1u << 3), TMB_OP_START, {production | (5u << TMB_START_BACKGROUND_SHIFT), 0},
+         TMB_ST_PARAM_ERROR, "START with background 5");
+
+  // Breakpoints
+  const uint32_t slot3 = 3u << TMB_BP_SLOT_SHIFT;
+  const int depth3 = session.slot(3).depth;
+  expect(to_node(node), TMB_OP_SET_BP, {slot3, 5, 0xFFF, 0}, TMB_ST_PARAM_ERROR, "SET_BP of four words");
+  expect(to_node(node), TMB_OP_SET_BP, {slot3, static_cast<uint32_t>(depth3), 0xFFF}, TMB_ST_PARAM_ERROR,
+         "SET_BP on a row at the slot's depth");
+  expect(to_node(node), TMB_OP_SET_BP, {slot3 | (1u << 8), 5, 0xFFF}, TMB_ST_PARAM_ERROR,
+         "SET_BP with a reserved control bit");
+  expect(to_node(node), TMB_OP_SET_BP, {slot3 | TMB_BP_DATA_COMPARE, 5, 0xFFF}, TMB_ST_PARAM_ERROR,
+         "SET_BP with data compare in three words");
+  expect(to_node(node), TMB_OP_CLEAR_BP, {}, TMB_ST_PARAM_ERROR, "CLEAR_BP of no word");
+  expect(to_node(node), TMB_OP_CLEAR_BP, {4u}, TMB_ST_PARAM_ERROR, "CLEAR_BP with a reserved bit");
+
+  // Repair registers: rows and columns out of range whether valid or not, length and reserved bits;
+  // every answer carries the words in force
+  const int width3 = session.slot(3).width;
+  expect(to_node(node, 1u << 3), TMB_OP_WRITE_REPAIR, {0}, TMB_ST_PARAM_ERROR, "WRITE_REPAIR of one word");
+  expect(to_node(node, 1u << 3), TMB_OP_WRITE_REPAIR, {static_cast<uint32_t>(depth3), 0}, TMB_ST_PARAM_ERROR,
+         "WRITE_REPAIR with an invalid spare row at the depth");
+  expect(to_node(node, 1u << 3), TMB_OP_WRITE_REPAIR,
+         {0, TMB_REPAIR_COL1_VALID | (static_cast<uint32_t>(width3) << TMB_REPAIR_COL1_SHIFT)}, TMB_ST_PARAM_ERROR,
+         "WRITE_REPAIR with spare column 1 at the width");
+  expect(to_node(node, 1u << 3), TMB_OP_WRITE_REPAIR, {1u << 13, 0}, TMB_ST_PARAM_ERROR,
+         "WRITE_REPAIR with a reserved bit");
+  session.ok(to_node(node, 1u << 3), TMB_OP_WRITE_REPAIR, {TMB_REPAIR_ROW0_VALID | 3u, 0});
+
+  // Scan setup
+  expect(to_node(node), TMB_OP_SCAN_CONFIG, {16u, 0xFF}, TMB_ST_PARAM_ERROR, "SCAN_CONFIG with no capture pulse");
+  expect(to_node(node), TMB_OP_SCAN_CONFIG, {16u | (1u << 16) | (1u << 21), 0xFF}, TMB_ST_PARAM_ERROR,
+         "SCAN_CONFIG with a reserved bit");
+  expect(to_node(node), TMB_OP_SCAN_CONFIG, {16u | (1u << 16), 0x1FF}, TMB_ST_PARAM_ERROR,
+         "SCAN_CONFIG with a compare mask bit above 7");
+
+  // Root payloads
+  const size_t rank_words = static_cast<size_t>(session.arrays() / 4);
+  expect(to_root(), TMB_OP_SET_RANKS, std::vector<uint32_t>(rank_words - 1, 0x0A0A0A0Au), TMB_ST_PARAM_ERROR,
+         "SET_RANKS one word short");
+  if (rank_words < 16) {
+    expect(to_root(), TMB_OP_SET_RANKS, std::vector<uint32_t>(rank_words + 1, 0x0A0A0A0Au), TMB_ST_PARAM_ERROR,
+           "SET_RANKS one word long");
+  }
+  expect(to_root(), TMB_OP_FUSE_READ, {1u << 6}, TMB_ST_PARAM_ERROR, "FUSE_READ of address 64");
+  expect(to_root(), TMB_OP_FUSE_READ, {0x80000003u}, TMB_ST_PARAM_ERROR, "FUSE_READ with bit 31 set");
+  expect(to_root(), TMB_OP_FUSE_READ, {}, TMB_ST_PARAM_ERROR, "FUSE_READ with no address");
+
+  // A running array: state is checked before parameters, and the repair commands are refused. The
+  // parallel port alone is fast enough to meet the run.
+  parallel_only = true;
+  session.configure(to_node(node), march_c_minus());
+  session.start(to_node(node, 1u << 2), production);
+  expect(to_node(node, 1u << 2), TMB_OP_START, {production | (1u << 6), 0}, TMB_ST_STATE_ERROR,
+         "START with a reserved bit on a running array");
+  expect(to_node(node), TMB_OP_CONFIG_ALG, {0u, plain[0]}, TMB_ST_STATE_ERROR, "bad CONFIG_ALG while an array runs");
+  expect(to_node(node, 1u << 2), TMB_OP_WRITE_REPAIR, {static_cast<uint32_t>(4096), 0}, TMB_ST_STATE_ERROR,
+         "bad WRITE_REPAIR on a running array");
+  expect(to_node(node, 1u << 2), TMB_OP_CLEAR_STATUS, {}, TMB_ST_STATE_ERROR, "CLEAR_STATUS of a running array");
+  expect(to_node(node, 1u << 2), TMB_OP_RESUME, {}, TMB_ST_STATE_ERROR, "RESUME of a running array");
+  expect(to_node(node, 1u << 2), TMB_OP_APPLY_RA, {}, TMB_ST_STATE_ERROR, "APPLY_RA of a running array");
+  expect(to_node(node, 1u << 2), TMB_OP_RUN_RA, {}, TMB_ST_STATE_ERROR, "RUN_RA of a running array");
+  expect(to_root(), TMB_OP_CHAIN_LOAD, {}, TMB_ST_STATE_ERROR, "CHAIN_LOAD while an array runs");
+  expect(to_root(), TMB_OP_FUSE_BOOT, {}, TMB_ST_STATE_ERROR, "FUSE_BOOT while an array runs");
+  expect(to_root(), TMB_OP_FUSE_PROGRAM, {}, TMB_ST_STATE_ERROR, "FUSE_PROGRAM while an array runs");
+  expect(to_nodes(all, 1u << 2), TMB_OP_RESUME, {}, TMB_ST_NODE_ERROR, "multicast RESUME of idle and running arrays");
+  session.run({node * 4 + 2}, 2000000);
+  parallel_only = directed;
+
+  // After the run: READ_FAIL parameters, and RUN_RA of a repaired-view run
+  expect(to_node(node, 1u << 2), TMB_OP_READ_FAIL, {}, TMB_ST_PARAM_ERROR, "READ_FAIL of no word");
+  expect(to_node(node, 1u << 2), TMB_OP_READ_FAIL, {1u}, TMB_ST_PARAM_ERROR, "READ_FAIL acknowledging a record of an empty FIFO");
+  expect(to_node(node, 1u << 2), TMB_OP_READ_FAIL, {1u << 8}, TMB_ST_PARAM_ERROR, "READ_FAIL with a reserved bit");
+  session.start(to_node(node, 1u << 2), start_flags(false, false, false, TMB_BG_SOLID));
+  session.run({node * 4 + 2}, 2000000);
+  expect(to_node(node, 1u << 2), TMB_OP_RUN_RA, {}, TMB_ST_STATE_ERROR, "RUN_RA after a repaired-view run");
+  expect(to_node(node, 1u << 2), TMB_OP_APPLY_RA, {}, TMB_ST_STATE_ERROR, "APPLY_RA with no result");
+  expect(to_node(node, 1u << 2), TMB_OP_RESUME, {}, TMB_ST_STATE_ERROR, "RESUME of a finished array");
+  expect(to_node(node, 1u << 2), TMB_OP_STOP, {}, TMB_ST_STATE_ERROR, "STOP of a finished array");
+
+  // Last, as a budget taken in spite of the bit would change what follows
+  expect(to_root(), TMB_OP_SET_BUDGET, {0x10000u | 100u}, TMB_ST_PARAM_ERROR, "SET_BUDGET with a bit above 15 set");
+  session.ok(to_root(), TMB_OP_READ_POWER);
+
+  harness.note(std::to_string(checked) + " refused commands checked");
+  session.command(to_root(), TMB_OP_READ_COUNTERS);
+  session.finish();
+}

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <map>
 
 #include "top_session.h"
 
@@ -385,5 +386,146 @@ TMB_TEST(stop_last_address, 8000000) {
   session.start(to_node(0, 1u << 3), start_flags(true, true, true, TMB_BG_SOLID));
   session.run({3}, 4000000, resume);
   session.check_stream(3);
+  session.finish();
+}
+
+// FUNCTIONAL ACCESSES THROUGH THE REPAIRED VIEW
+
+namespace {
+
+RowBits random_row(Harness& harness) {
+  RowBits row{};
+  for (uint64_t& word : row) word = harness.random()();
+  return row;
+}
+
+RowBits low_bits(const RowBits& row, int bits) {
+  RowBits result{};
+  for (int bit = 0; bit < bits; bit++) set_row_bit(result, bit, row_bit(row, bit));
+  return result;
+}
+
+std::string row_text(const RowBits& row, int bits) {
+  std::string text;
+  for (int bit = bits - 1; bit >= 0; bit--) text += row_bit(row, bit) ? '1' : '0';
+  return text;
+}
+
+}  // namespace
+
+TMB_TEST(functional_repaired, 4000000) {
+  Session session(harness);
+  session.boot();
+  const int node = harness.options().seed == 1 ? 0 : static_cast<int>(harness.random_range(0, session.nodes() - 1));
+  const int slot = 3;
+  const int array = node * 4 + slot;
+  const SlotDesc& desc = session.slot(slot);
+  const int width = desc.width;
+  const int latency = desc.latency;
+  const uint32_t high_address = ~0u << desc.addr_bits & 0xFFFu;  // ignored on input
+
+  // Spare row 0 for one row and spare column 1 for one bit, each over a stuck cell
+  const int spare_row = static_cast<int>(harness.random_range(0, desc.depth - 1));
+  int other_row = static_cast<int>(harness.random_range(0, desc.depth - 1));
+  if (other_row == spare_row) other_row = (other_row + 1) % desc.depth;
+  const int column = static_cast<int>(harness.random_range(0, width - 1));
+  const int stuck_bit = static_cast<int>(harness.random_range(0, width - 1));
+  harness.ram(node, slot).inject("SA1 row=" + std::to_string(spare_row) + " bit=" + std::to_string(stuck_bit), harness.cycle());
+  harness.ram(node, slot).inject("SA0 row=" + std::to_string(other_row) + " bit=" + std::to_string(column), harness.cycle());
+  harness.ram(node, slot).inject("SA1 row=" + std::to_string(other_row) + " bit=" + std::to_string(width), harness.cycle());
+  session.ok(to_node(node, 1u << slot), TMB_OP_WRITE_REPAIR,
+             {TMB_REPAIR_ROW0_VALID | static_cast<uint32_t>(spare_row),
+              TMB_REPAIR_COL1_VALID | (static_cast<uint32_t>(column) << TMB_REPAIR_COL1_SHIFT)});
+  harness.check(!harness.test_active(array), "test_active high with no test started");
+
+  auto write = [&](int row, const RowBits& data) {
+    harness.func_write(array, true, static_cast<uint32_t>(row) | high_address, data);
+    harness.step(1);
+    harness.func_write(array, false);
+  };
+  auto read = [&](int row) {
+    harness.func_read(array, true, static_cast<uint32_t>(row) | high_address);
+    harness.step(1);
+    harness.func_read(array, false);
+    harness.step(static_cast<uint64_t>(latency) + 1);
+    return harness.func_read_data(array);
+  };
+
+  // Writes and reads of the replaced row, the row with the stuck column and others
+  std::map<int, RowBits> written;
+  std::vector<int> rows{spare_row, other_row};
+  for (int index = 0; index < 6; index++) rows.push_back(static_cast<int>(harness.random_range(0, desc.depth - 1)));
+  for (int row : rows) {
+    const RowBits data = random_row(harness);
+    write(row, data);
+    written[row] = low_bits(data, width);
+  }
+  harness.step(4);
+  for (const auto& [row, data] : written) {
+    const RowBits seen = read(row);
+    harness.check(seen == data, "functional read of row " + std::to_string(row) + ": " + row_text(seen, width + 8) +
+                                    ", written " + row_text(data, width + 8));
+
+    // Physical columns: data bits in place, spare column 1 holds the replaced bit, spare column 0 zero
+    const bool replaced = row == spare_row;
+    const RowBits cells = replaced ? harness.ram(node, slot, true).peek(0) : harness.ram(node, slot).peek(row);
+    RowBits want = data;
+    set_row_bit(want, width + 1, row_bit(data, column));
+    for (int bit = 0; bit < width + 2; bit++) {
+      if (!replaced && row == other_row && (bit == column || bit == width)) continue;  // stuck cells
+      if (row_bit(cells, bit) != row_bit(want, bit)) {
+        harness.check(false, std::string(replaced ? "spare row 0" : "main row ") + (replaced ? "" : std::to_string(row)) +
+                                 " physical column " + std::to_string(bit) + " holds " +
+                                 std::to_string(row_bit(cells, bit)) + " after a functional write");
+        break;
+      }
+    }
+    if (replaced) {
+      const RowBits main = harness.ram(node, slot).peek(row);
+      for (int bit = 0; bit < width; bit++) {
+        if (bit != stuck_bit && row_bit(main, bit) != row_bit(data, bit)) {
+          harness.check(false, "main row " + std::to_string(row) + " under the spare row missed the write at bit " +
+                                   std::to_string(bit));
+          break;
+        }
+      }
+    }
+  }
+
+  // One clock with a read and a write of one row: a single-port array drops the read and keeps its
+  // data, a 1R1W array returns the old value
+  const int row = rows.back();
+  const RowBits before = read(spare_row);
+  const RowBits fresh = random_row(harness);
+  harness.func_write(array, true, static_cast<uint32_t>(row), fresh);
+  harness.func_read(array, true, static_cast<uint32_t>(row));
+  harness.step(1);
+  harness.func_write(array, false);
+  harness.func_read(array, false);
+  harness.step(static_cast<uint64_t>(latency) + 1);
+  const RowBits same_clock = harness.func_read_data(array);
+  const RowBits want_same = desc.two_port ? written[row] : before;
+  harness.check(same_clock == want_same, std::string(desc.two_port ? "1R1W" : "single-port") +
+                                             " read and write of row " + std::to_string(row) + " in one clock read " +
+                                             row_text(same_clock, width) + ", expected " + row_text(want_same, width));
+  written[row] = low_bits(fresh, width);
+  harness.check(read(row) == written[row], "the write of the shared clock did not land");
+
+  // While a test runs, functional reads give zero and writes are ignored
+  session.configure(to_node(node), {march_element(TMB_ORDER_UP, {kW1}), march_element(TMB_ORDER_UP, {kR1}),
+                                    pause_element(3000)});
+  session.start(to_node(node, 1u << slot), start_flags(false, false, false, TMB_BG_SOLID));
+  harness.require(harness.wait_until([&] { return harness.test_active(array); }, 2000), "test_active never rose");
+  harness.step(2 * static_cast<uint64_t>(desc.depth) + 200);
+  const RowBits during = read(other_row);
+  harness.check(during == RowBits{}, "functional read during a test returned " + row_text(during, width));
+  write(other_row, fresh);
+  session.run({array}, 200000);
+  harness.require(harness.wait_until([&] { return !harness.test_active(array); }, 2000), "test_active stayed high after DONE");
+  RowBits ones{};
+  for (int bit = 0; bit < width; bit++) set_row_bit(ones, bit, true);
+  const RowBits after = read(other_row);
+  harness.check(after == ones, "row " + std::to_string(other_row) + " after the test reads " + row_text(after, width) +
+                                   ": the functional write during the test was not ignored");
   session.finish();
 }

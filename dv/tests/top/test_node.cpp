@@ -326,6 +326,446 @@ TMB_TEST(stop_at_end_sweep, 12000000) {
   session.finish();
 }
 
+// MULTICAST STOP AT THE END OF SEVERAL RUNS
+
+namespace {
+
+// What one multicast STOP did at every node of its mask
+struct MulticastArrival {
+  uint64_t delay = 0;
+  int64_t offset = 0;
+  uint32_t refused = 0;                // error bitmap of the merged answer
+  std::map<int, uint32_t> state;       // per node, once the STOP's effect has settled
+  std::map<int, uint32_t> cause;
+  std::map<int, uint64_t> point;
+  std::map<int, uint32_t> final_cause;
+};
+
+class MulticastStop {
+ public:
+  MulticastStop(Session& session_in, uint32_t nodes_in, int slot_in, uint32_t flags_in)
+      : session(session_in), harness(session_in.harness), bridge(session_in.bridge), nodes(nodes_in), slot(slot_in),
+        flags(flags_in) {}
+
+  Session& session;
+  Harness& harness;
+  ModelBridge& bridge;
+  uint32_t nodes;
+  int slot;
+  uint32_t flags;
+  std::map<int, std::vector<uint32_t>> elements;  // algorithm of every node
+
+  std::vector<int> node_list() const {
+    std::vector<int> list;
+    for (int node = 0; node < session.nodes(); node++) {
+      if (nodes & (1u << node)) list.push_back(node);
+    }
+    return list;
+  }
+  std::vector<int> arrays() const {
+    std::vector<int> list;
+    for (int node : node_list()) list.push_back(node * 4 + slot);
+    return list;
+  }
+  Positions positions(int node) const { return Positions{elements.at(node), session.slot(slot).depth}; }
+
+  void configure(int node, const std::vector<uint32_t>& algorithm_elements) {
+    elements[node] = algorithm_elements;
+    session.configure(to_node(node), algorithm_elements);
+  }
+
+  uint64_t last_word() {
+    harness.require(harness.wait_until([&] { return bridge.last_word_cycle() != 0; }, 2000),
+                    "a request never entered the parallel port");
+    return bridge.last_word_cycle();
+  }
+
+  // One run of every node with the STOP queued `delay` clocks after the START's last word. A
+  // prediction, when given, is the set of nodes whose last operation has issued by the STOP's decode.
+  MulticastArrival probe(uint64_t delay, const uint32_t* prediction = nullptr) {
+    MulticastArrival arrival;
+    arrival.delay = delay;
+    session.ok(to_nodes(nodes, 1u << slot), TMB_OP_CLEAR_STATUS);
+    for (int array : arrays()) session.host[array] = HostStream{};
+
+    if (harness.cycle() % 2) harness.step(1);
+    const Packet start = bridge.request(to_nodes(nodes, 1u << slot), TMB_OP_START, {flags, 0});
+    bridge.send(start);
+    const uint64_t start_word = last_word();
+    harness.step(delay);
+    if (prediction) {
+      for (int node : node_list()) {
+        bridge.model().nodes[node]->next_stop_last_issued = (*prediction >> node) & 1u ? 1u << slot : 0u;
+      }
+    }
+    const Packet stop = bridge.request(to_nodes(nodes, 1u << slot), TMB_OP_STOP);
+    bridge.send(stop);
+    arrival.offset = static_cast<int64_t>(last_word()) - static_cast<int64_t>(start_word);
+    const Packet started = bridge.wait(start);
+    harness.check(started.status() == TMB_ST_OK, "multicast START: " + started.describe());
+    const Packet answer = bridge.wait(stop);
+    harness.require(answer.payload.size() == 3, "multicast STOP answer: " + answer.describe());
+    harness.check((answer.payload[0] & 0xFFFFu) == nodes,
+                  "multicast STOP answered by nodes " + hex_word(answer.payload[0] & 0xFFFFu) + ", sent to " + hex_word(nodes));
+    arrival.refused = answer.payload[0] >> 16;
+
+    // Until no array is waiting, running or stopping
+    for (int poll = 0;; poll++) {
+      harness.require(poll < 400, "STOP at offset " + std::to_string(arrival.offset) + ": the arrays never settled");
+      bool moving = false;
+      for (int node : node_list()) {
+        const std::vector<uint32_t> words = session.status(node);
+        const uint32_t word0 = Session::slot_word(words, slot, 0);
+        arrival.state[node] = field(word0, 0, 3);
+        arrival.cause[node] = field(word0, 8, 3);
+        arrival.point[node] = positions(node).of(static_cast<int>(field(word0, 16, 4)), static_cast<int>(field(word0, 20, 3)),
+                                                 static_cast<int>(field(Session::slot_word(words, slot, 1), 0, 12)));
+        moving = moving || (arrival.state[node] != TMB_ARRAY_STOPPED && arrival.state[node] != TMB_ARRAY_DONE);
+      }
+      if (!moving) break;
+      harness.step(20);
+    }
+
+    // Every stopped array resumes to the end, and the stream is the uninterrupted run's
+    auto resume = [&](int array) { session.ok(to_node(array / 4, 1u << (array % 4)), TMB_OP_RESUME); };
+    session.run(arrays(), 400000, resume, 50);
+    for (int node : node_list()) {
+      session.check_stream(node * 4 + slot);
+      arrival.final_cause[node] = field(Session::slot_word(session.status(node), slot, 0), 8, 3);
+    }
+    return arrival;
+  }
+
+  // The rule at the end of a run for one node: refused exactly when its last operation had issued,
+  // with no effect on the run; acted otherwise, stopping at the operation the decode clock reached
+  void check_node(const MulticastArrival& arrival, int node, bool want_refused, int64_t clocks_past) {
+    const std::string where = "node " + std::to_string(node) + ", STOP " + std::to_string(arrival.delay) +
+                              " clocks after the START (offset " + std::to_string(arrival.offset) + ")";
+    const bool refused = (arrival.refused >> node) & 1u;
+    harness.check(refused == want_refused, where + ": " + (refused ? "refused" : "acted") + ", expected " +
+                                               (want_refused ? "refused" : "acted") + " with the last operation " +
+                                               std::to_string(clocks_past) + " clocks from the decode");
+    const uint64_t last = positions(node).total() - 1;
+    if (want_refused) {
+      harness.check(arrival.state.at(node) == TMB_ARRAY_DONE && arrival.cause.at(node) == TMB_STOP_NONE &&
+                        arrival.final_cause.at(node) == TMB_STOP_NONE,
+                    where + ": refused, yet state " + std::to_string(arrival.state.at(node)) + " cause " +
+                        std::to_string(arrival.cause.at(node)) + ", then cause " +
+                        std::to_string(arrival.final_cause.at(node)) + " at DONE");
+      return;
+    }
+    const uint64_t want_point = static_cast<uint64_t>(static_cast<int64_t>(last) + 1 + clocks_past);
+    harness.check(arrival.state.at(node) == TMB_ARRAY_STOPPED && arrival.cause.at(node) == TMB_STOP_COMMAND &&
+                      arrival.point.at(node) == want_point && arrival.final_cause.at(node) == TMB_STOP_COMMAND,
+                  where + ": state " + std::to_string(arrival.state.at(node)) + " cause " +
+                      std::to_string(arrival.cause.at(node)) + " at operation " + std::to_string(arrival.point.at(node)) +
+                      ", expected STOPPED by the command at operation " + std::to_string(want_point) + " of " +
+                      std::to_string(last + 1) + ", and cause " + std::to_string(arrival.final_cause.at(node)) +
+                      " at DONE");
+  }
+};
+
+}  // namespace
+
+TMB_TEST(stop_multicast_end, 40000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+  const bool directed = harness.options().seed == 1;
+
+  // Nodes and slot: every node on a short slot, or a random set of up to eight on a random slot whose
+  // weights fit the reset budget together
+  uint32_t nodes = session.all_nodes();
+  int slot = 3;
+  if (session.nodes() > 8) nodes = 0xD2A5u;
+  if (!directed) {
+    const int slots[] = {0, 1, 3};
+    slot = slots[harness.random_range(0, 2)];
+    do {
+      nodes = static_cast<uint32_t>(harness.random()()) & session.all_nodes();
+    } while (__builtin_popcount(nodes) < 3 || __builtin_popcount(nodes) > 8);
+  }
+  const int depth = session.slot(slot).depth;
+  const uint32_t flags = start_flags(!directed && harness.chance(0.5), !directed && harness.chance(0.5), false,
+                                     static_cast<uint32_t>(harness.random_range(0, 3)));
+  MulticastStop stops(session, nodes, slot, flags);
+  harness.note("nodes " + hex_word(nodes) + ", slot " + std::to_string(slot) + ", START flags " + hex_word(flags));
+
+  // Calibration: every node runs W0, a pause of base clocks, R0. Each node's first refused delay is
+  // searched with multicast STOPs, which each node answers for itself.
+  const uint32_t base = 64;
+  auto run_of = [&](uint32_t pause, uint32_t trailing) {
+    std::vector<uint32_t> list{march_element(TMB_ORDER_UP, {kW0}), pause_element(pause), march_element(TMB_ORDER_UP, {kR0})};
+    if (trailing) list.push_back(pause_element(trailing));
+    return list;
+  };
+  for (int node : stops.node_list()) stops.configure(node, run_of(base, 0));
+  std::map<uint64_t, MulticastArrival> probes;
+  auto probe = [&](uint64_t delay) -> const MulticastArrival& {
+    if (!probes.count(delay)) probes.emplace(delay, stops.probe(delay));
+    return probes.at(delay);
+  };
+  uint64_t high = 64;
+  while (probe(high).refused != nodes) {
+    harness.require(high < 40000, "no multicast STOP refused by every node within 40,000 clocks");
+    high *= 2;
+  }
+  std::map<int, uint64_t> acting;
+  std::map<int, uint64_t> edge;
+  for (int node : stops.node_list()) {
+    acting[node] = 0;
+    edge[node] = high;
+  }
+  harness.require((probe(0).refused & nodes) == 0, "a multicast STOP right behind the START was refused by nodes " +
+                                                       hex_word(probe(0).refused));
+  while (true) {
+    int widest = -1;
+    for (int node : stops.node_list()) {
+      for (const auto& [delay, arrival] : probes) {
+        if ((arrival.refused >> node) & 1u) {
+          edge[node] = std::min(edge[node], delay);
+        } else {
+          acting[node] = std::max(acting[node], delay);
+        }
+      }
+      harness.require(acting[node] < edge[node], "node " + std::to_string(node) + " acted on a STOP after refusing an earlier one");
+      if (edge[node] - acting[node] > 1 && (widest < 0 || edge[node] - acting[node] > edge[widest] - acting[widest])) {
+        widest = node;
+      }
+    }
+    if (widest < 0) break;
+    probe((acting[widest] + edge[widest]) / 2);
+  }
+
+  // The latest STOP that acts stops at the last operation, and the first refused one leaves the run
+  // alone
+  std::string edges = "first refused delay per node:";
+  for (int node : stops.node_list()) {
+    edges += " " + std::to_string(node) + ":" + std::to_string(edge[node]);
+    stops.check_node(probe(edge[node] - 1), node, false, -1);
+    stops.check_node(probe(edge[node]), node, true, 0);
+  }
+  harness.note(edges);
+
+  // Checked rounds: each node gets a pause that puts its last operation a chosen number of clocks
+  // before or after the decode of one multicast STOP. The model predicts every node's answer, the
+  // merged response and the states after it.
+  bridge.stop_predicted = true;
+  const int rounds = directed ? 2 : 3;
+  for (int round = 0; round < rounds; round++) {
+    std::map<int, int64_t> past;  // clocks from the last operation's issue to the STOP's decode
+    const std::vector<int> list = stops.node_list();
+    const int64_t directed_past[] = {-1, 0, 1, -2, 5, -depth / 2, depth, -7};
+    for (size_t index = 0; index < list.size(); index++) {
+      int64_t value = directed_past[(index + static_cast<size_t>(round) * 3) % 8];
+      if (!directed) value = static_cast<int64_t>(harness.random_range(0, depth)) - depth / 2;
+      if (!directed && index < 2) value = -static_cast<int64_t>(index) ;  // both sides of the edge, every round
+      past[list[index]] = value;
+    }
+    int64_t delay = 0;
+    for (int node : list) delay = std::max(delay, static_cast<int64_t>(edge[node]) - base + past[node] + 1);
+    uint32_t prediction = 0;
+    for (int node : list) {
+      const int64_t pause = static_cast<int64_t>(base) + delay - static_cast<int64_t>(edge[node]) - past[node];
+      harness.require(pause >= 1 && pause < (1 << 24), "pause out of range");
+      const uint32_t trailing = (round + node) % 3 == 0 ? 300u : 0u;
+      stops.configure(node, run_of(static_cast<uint32_t>(pause), trailing));
+      if (past[node] >= 0) prediction |= 1u << node;
+    }
+    const MulticastArrival arrival = stops.probe(static_cast<uint64_t>(delay), &prediction);
+    std::string text = "round " + std::to_string(round) + ", STOP " + std::to_string(delay) + " clocks after the START:";
+    for (int node : list) {
+      text += " " + std::to_string(node) + (((arrival.refused >> node) & 1u) ? " refused" : " acted") + " (" +
+              std::to_string(past[node]) + ")";
+      stops.check_node(arrival, node, past[node] >= 0, past[node]);
+    }
+    harness.note(text);
+  }
+  bridge.stop_predicted = false;
+  session.finish();
+}
+
+// STOP DURING A PAUSE AND IN FRONT OF IT
+
+TMB_TEST(stop_in_pause, 12000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+  const int node = session.nodes() - 1;
+  const int slot = 3;
+  const int array = node * 4 + slot;
+  const int depth = session.slot(slot).depth;
+  const uint32_t pause = harness.options().seed == 1 ? 1200u : static_cast<uint32_t>(harness.random_range(600, 2000));
+  const std::vector<uint32_t> elements{march_element(TMB_ORDER_UP, {kW0}), pause_element(pause),
+                                       march_element(TMB_ORDER_UP, {kR0})};
+  const uint32_t production = start_flags(false, false, false, TMB_BG_SOLID);
+  harness.ram(node, slot).inject("SA1 " + cell(depth / 2, 1), harness.cycle());
+  session.configure(to_node(node), elements);
+
+  // The first refused STOP marks the last operation, and every operation before it issues one clock
+  // earlier per position, with the pause's clocks between the two march elements
+  StopSweep sweep(session, node, 1u << slot, elements, production);
+  uint64_t late = 256;
+  while (sweep.probe(late).acted) {
+    harness.require(late < 40000, "no STOP refused within 40,000 clocks of the START");
+    late *= 2;
+  }
+  const uint64_t edge = sweep.boundary(0, late);
+  const uint64_t read_start = edge - static_cast<uint64_t>(depth);  // delay at which R0's first operation is the stop point
+  harness.note("pause " + std::to_string(pause) + ": the first refused STOP is queued " + std::to_string(edge) +
+               " clocks after the START");
+  harness.require(read_start > pause + static_cast<uint64_t>(depth), "the run is shorter than its operations and pause");
+
+  auto status_word = [&](int word) { return Session::slot_word(session.status(node), slot, word); };
+  auto until_done = [&](uint64_t from) {
+    while (Session::state_of(session.status(node), slot) != TMB_ARRAY_DONE) {
+      harness.require(harness.cycle() - from < 200000, "the run never ended after RESUME");
+      harness.step(16);
+    }
+    return harness.cycle() - from;
+  };
+
+  // A STOP decoded in the middle of the pause, and one decoded in the middle of the write element
+  for (int position = 0; position < 2; position++) {
+    const bool in_pause = position == 0;
+    const uint64_t delay = in_pause ? read_start - pause / 2 : read_start - pause - static_cast<uint64_t>(depth) / 2;
+    const std::string name = std::string(in_pause ? "STOP in the pause" : "STOP in front of the pause") + " (" +
+                             std::to_string(delay) + " clocks after the START)";
+    session.clear(node, 1u << slot);
+    if (harness.cycle() % 2) harness.step(1);
+    const Packet start = bridge.request(to_node(node, 1u << slot), TMB_OP_START, {production, 0});
+    bridge.send(start);
+    session.host[array] = HostStream{};
+    harness.require(harness.wait_until([&] { return bridge.last_word_cycle() != 0; }, 2000), "the START never went in");
+    harness.step(delay);
+    const Packet stop = bridge.request(to_node(node, 1u << slot), TMB_OP_STOP);
+    bridge.send(stop);
+    bridge.wait(start);
+    const Packet answer = bridge.wait(stop);
+    harness.check(answer.status() == TMB_ST_OK, name + ": " + answer.describe());
+
+    // Taken during the pause, the stop waits for its end; taken before it, the array drains at once
+    harness.step(40);
+    const uint32_t early = status_word(0);
+    harness.check(field(early, 0, 3) == (in_pause ? TMB_ARRAY_STOPPING : TMB_ARRAY_STOPPED),
+                  name + ": state " + std::to_string(field(early, 0, 3)) + " 40 clocks after the answer, expected " +
+                      (in_pause ? "STOPPING until the pause ends" : "STOPPED"));
+    while (Session::state_of(session.status(node), slot) != TMB_ARRAY_STOPPED) {
+      harness.require(harness.cycle() < harness.options().max_cycles, name + ": never stopped");
+      harness.step(16);
+    }
+    const uint32_t word0 = status_word(0);
+    const uint32_t word1 = status_word(1);
+    const uint64_t point = Positions{elements, depth}.of(static_cast<int>(field(word0, 16, 4)),
+                                                        static_cast<int>(field(word0, 20, 3)),
+                                                        static_cast<int>(field(word1, 0, 12)));
+    if (in_pause) {
+      harness.check(field(word0, 8, 3) == TMB_STOP_COMMAND && field(word0, 16, 4) == 2 && field(word0, 20, 3) == 0 &&
+                        field(word1, 0, 12) == 0,
+                    name + ": cause " + std::to_string(field(word0, 8, 3)) + " at element " +
+                        std::to_string(field(word0, 16, 4)) + " op " + std::to_string(field(word0, 20, 3)) + " row " +
+                        std::to_string(field(word1, 0, 12)) + ", expected the STOP at the first read after the pause");
+    } else {
+      harness.check(field(word0, 8, 3) == TMB_STOP_COMMAND && field(word0, 16, 4) == 0 && point > 0 &&
+                        point < static_cast<uint64_t>(depth),
+                    name + ": cause " + std::to_string(field(word0, 8, 3)) + " at operation " + std::to_string(point) +
+                        ", expected the STOP inside the write element");
+    }
+
+    // After RESUME the pause runs whole only when the stop came in front of it
+    const uint64_t resumed = harness.cycle();
+    session.ok(to_node(node, 1u << slot), TMB_OP_RESUME);
+    const uint64_t rest = until_done(resumed);
+    const uint64_t operations = 2 * static_cast<uint64_t>(depth) - point;
+    if (in_pause) {
+      harness.check(rest < operations + pause / 2,
+                    name + ": DONE " + std::to_string(rest) + " clocks after RESUME for " + std::to_string(operations) +
+                        " operations, so the pause ran again");
+    } else {
+      harness.check(rest >= operations + pause, name + ": DONE " + std::to_string(rest) + " clocks after RESUME for " +
+                                                    std::to_string(operations) + " operations and a pause of " +
+                                                    std::to_string(pause));
+    }
+    session.run({array}, 200000);
+    session.check_stream(array);
+  }
+  session.finish();
+}
+
+// DATA BREAKPOINT ON A ROW THAT A SPARE ROW REPLACES
+
+TMB_TEST(bp_data_remapped_row, 8000000) {
+  Session session(harness);
+  session.boot();
+  const int node = harness.options().seed == 1 ? session.nodes() - 1 : static_cast<int>(harness.random_range(0, session.nodes() - 1));
+  const int slot = 3;
+  const int array = node * 4 + slot;
+  const int depth = session.slot(slot).depth;
+  const int width = session.slot(slot).width;
+  const int row = harness.options().seed == 1 ? depth / 3 : static_cast<int>(harness.random_range(2, depth - 1));
+  const int bit = static_cast<int>(harness.random_range(0, width - 1));
+  const uint32_t spare = static_cast<uint32_t>(harness.random_range(0, 1));
+
+  // The main row reads with one bit stuck at 1, and a spare row stands in for it
+  harness.ram(node, slot).inject("SA1 " + cell(row, bit), harness.cycle());
+  const uint32_t repair_word = spare ? TMB_REPAIR_ROW1_VALID | (static_cast<uint32_t>(row) << TMB_REPAIR_ROW1_SHIFT)
+                                     : TMB_REPAIR_ROW0_VALID | static_cast<uint32_t>(row);
+  session.ok(to_node(node, 1u << slot), TMB_OP_WRITE_REPAIR, {repair_word, 0});
+  const std::vector<uint32_t> elements{march_element(TMB_ORDER_UP, {kW0}), march_element(TMB_ORDER_UP, {kR0}),
+                                       march_element(TMB_ORDER_DOWN, {kW1, kR1})};
+  session.configure(to_node(node), elements);
+  const Positions positions{elements, depth};
+
+  // Data breakpoint on the row: value and mask over the slot's width
+  auto set_bp = [&](uint32_t index, const std::vector<uint32_t>& value) {
+    std::vector<uint32_t> payload{index | TMB_BP_DATA_COMPARE | (static_cast<uint32_t>(slot) << TMB_BP_SLOT_SHIFT),
+                                  static_cast<uint32_t>(row), 0xFFF};
+    payload.insert(payload.end(), value.begin(), value.end());
+    for (int word = 0; word < 5; word++) {
+      const int bits = std::max(0, std::min(32, width - 32 * word));
+      payload.push_back(bits == 32 ? 0xFFFFFFFFu : (1u << bits) - 1u);
+    }
+    session.ok(to_node(node), TMB_OP_SET_BP, payload);
+  };
+  std::vector<uint32_t> zeros(5, 0);
+  std::vector<uint32_t> faulty(5, 0);
+  faulty[bit / 32] = 1u << (bit % 32);
+
+  // The main row's faulty data never matches in the repaired view, since the spare row serves the reads
+  for (int round = 0; round < 2; round++) {
+    const bool hit = round == 1;
+    const uint32_t index = hit ? 1u : 0u;
+    set_bp(index, hit ? zeros : faulty);
+    session.start(to_node(node, 1u << slot), start_flags(round == 0, false, false, TMB_BG_SOLID));
+    bool stopped = false;
+    auto on_stop = [&](int which) {
+      const std::vector<uint32_t> words = session.status(node);
+      const uint32_t word0 = Session::slot_word(words, slot, 0);
+      const uint64_t point = positions.of(static_cast<int>(field(word0, 16, 4)), static_cast<int>(field(word0, 20, 3)),
+                                          static_cast<int>(field(Session::slot_word(words, slot, 1), 0, 12)));
+      const uint64_t read = positions.of(1, 0, row);
+      harness.check(hit && !stopped && field(word0, 8, 3) == TMB_STOP_BREAKPOINT0 + index && point > read,
+                    "round " + std::to_string(round) + ": stopped with cause " + std::to_string(field(word0, 8, 3)) +
+                        " at operation " + std::to_string(point) + ", the read of row " + std::to_string(row) +
+                        " is operation " + std::to_string(read) + (hit ? "" : " and the breakpoint should not hit"));
+      stopped = true;
+      session.ok(to_node(which / 4, 1u << (which % 4)), TMB_OP_RESUME);
+    };
+    session.run({array}, 400000, on_stop, 100);
+    session.check_stream(array);
+    harness.check(session.bridge.model_stream(array).empty(), "the model's repaired view fails on the remapped row");
+    harness.check(stopped == hit, "round " + std::to_string(round) + ": the data breakpoint on the remapped row " +
+                                      (hit ? "never stopped the run" : "stopped the run"));
+    session.ok(to_node(node), TMB_OP_CLEAR_BP, {3});
+    session.clear(node, 1u << slot);
+  }
+  session.finish();
+}
+
 // READ_STATUS AND READ_COUNTERS AS ONE SNAPSHOT
 
 TMB_TEST(status_snapshot, 30000000) {

@@ -376,3 +376,167 @@ TMB_TEST(seq_after_reset, 20000000) {
   session.command(to_root(), TMB_OP_READ_COUNTERS, {}, kParallel);
   session.finish();
 }
+
+// EVERY OPCODE THROUGH THE TAP
+
+TMB_TEST(tap_every_opcode, 60000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const int last = session.nodes() - 1;
+  const uint32_t all = session.all_nodes();
+  const int array = last * 4 + 2;
+  const uint32_t slot2 = 1u << 2;
+  auto tap = [&](uint32_t route, uint32_t opcode, std::vector<uint32_t> payload = {}) {
+    return session.command(route, opcode, std::move(payload), kTapPort);
+  };
+
+  // Node commands around a run that a TAP STOP meets in the middle. Its fails fill the FIFO in
+  // diagnosis mode, so the run stalls until read, however slow TCK is.
+  for (int fault = 0; fault < 20; fault++) {
+    const int row = static_cast<int>(harness.random_range(0, session.slot(2).depth - 1));
+    const int bit = static_cast<int>(harness.random_range(0, session.slot(2).width - 1));
+    harness.ram(last, 2).inject("SA1 row=" + std::to_string(row) + " bit=" + std::to_string(bit), harness.cycle());
+  }
+  tap(to_nodes(all), TMB_OP_NOP);
+  tap(to_node(last), TMB_OP_ECHO, random_words(harness, 5));
+  tap(to_nodes(all), TMB_OP_CONFIG_ALG, algorithm(march_c_minus()));
+  tap(to_node(last), TMB_OP_SET_BP, {1u | (3u << TMB_BP_SLOT_SHIFT), 9, 0xFFF});
+  tap(to_nodes(all), TMB_OP_CLEAR_BP, {3});
+  tap(to_node(last, slot2), TMB_OP_START, {start_flags(true, true, false, TMB_BG_ROW_STRIPE), 0});
+  session.host[array] = HostStream{};
+  const Packet stop = tap(to_node(last, slot2), TMB_OP_STOP);
+  harness.check(stop.status() == TMB_ST_OK, "TAP STOP in the middle of a March C- run: " + stop.describe());
+  for (int poll = 0; poll < 200 && Session::state_of(session.status(last), 2) != TMB_ARRAY_STOPPED; poll++) harness.step(50);
+  tap(to_node(last), TMB_OP_READ_STATUS);
+  tap(to_node(last, slot2), TMB_OP_READ_FAIL, {0});
+  tap(to_node(last, slot2), TMB_OP_RESUME);
+  session.run({array}, 4000000);
+  tap(to_node(last, slot2), TMB_OP_RUN_RA);
+  tap(to_node(last, slot2), TMB_OP_READ_RA);
+  tap(to_node(last, slot2), TMB_OP_APPLY_RA);
+  tap(to_node(last, slot2), TMB_OP_CLEAR_STATUS);
+  tap(to_node(last, 1u << 3), TMB_OP_WRITE_REPAIR, {TMB_REPAIR_ROW1_VALID | (5u << TMB_REPAIR_ROW1_SHIFT), 0});
+  tap(to_node(last, 1u << 3), TMB_OP_READ_REPAIR);
+  tap(to_node(last), TMB_OP_SCAN_CONFIG, {8u | (1u << 16), 0xFF});
+  tap(to_node(last), TMB_OP_SCAN_READ);
+
+  // Root commands, each with its reset value or a harmless one
+  tap(to_root(), TMB_OP_ROOT_STATUS);
+  tap(to_root(), TMB_OP_SET_IDLE, {TMB_IDLE_SCAN_ENABLE | TMB_IDLE_LIMIT_RESET, TMB_IDLE_SCAN_ENABLE | TMB_IDLE_LIMIT_RESET});
+  tap(to_root(), TMB_OP_SET_BUDGET, {static_cast<uint32_t>(session.build().budget_reset)});
+  std::vector<uint32_t> ranks(session.arrays() / 4, 0);
+  for (int index = 0; index < session.arrays(); index++) {
+    ranks[index / 4] |= static_cast<uint32_t>(bridge.model().rank_reset(index)) << (8 * (index % 4));
+  }
+  tap(to_root(), TMB_OP_SET_RANKS, ranks);
+  tap(to_root(), TMB_OP_READ_POWER);
+  tap(to_root(), TMB_OP_SCAN_CAPTURE);
+  tap(to_root(), TMB_OP_CHAIN_CAPTURE);
+  tap(to_root(), TMB_OP_CHAIN_LOAD);
+  tap(to_root(), TMB_OP_FUSE_PROGRAM);
+  tap(to_root(), TMB_OP_FUSE_VERIFY);
+  tap(to_root(), TMB_OP_FUSE_READ, {0});
+  tap(to_root(), TMB_OP_FUSE_READ, {TMB_FUSE_COPY_WORDS});
+  tap(to_root(), TMB_OP_FUSE_BOOT);
+  tap(to_root(), TMB_OP_READ_COUNTERS);
+
+  // Scan data is an address error on the TAP, checked after the CRC and the sequence number, and a
+  // scan packet given up in its payload or before its CRC word times out
+  const std::vector<uint32_t> payload = random_words(harness, static_cast<size_t>(2 * session.build().vector_words));
+  bridge.send(bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, payload, kTapPort), kTapPort);
+  std::vector<uint32_t> words = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, payload, kTapPort).frame();
+  words.back() ^= 1u;
+  bridge.send_words(words, kTapPort);
+  bridge.follow_framer(kTapPort);
+  session.ok(to_node(last), TMB_OP_NOP, {}, kTapPort);
+  bridge.set_next_seq(kTapPort, static_cast<uint8_t>(bridge.framer_seq(kTapPort) - 1));
+  bridge.send(bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, payload, kTapPort), kTapPort);
+  bridge.set_next_seq(kTapPort, static_cast<uint8_t>(bridge.framer_seq(kTapPort) + 9));
+  bridge.send(bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, payload, kTapPort), kTapPort);
+  bridge.follow_framer(kTapPort);
+  for (int cut = 0; cut < 2; cut++) {
+    words = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, payload, kTapPort).frame();
+    words.resize(cut == 0 ? 3 + payload.size() / 2 : words.size() - 1);
+    bridge.send_words(words, kTapPort);
+    const uint64_t wait = 2 * TMB_IDLE_LIMIT_RESET;
+    bridge.idle(kTapPort, wait);
+    harness.step(wait);
+    harness.require(bridge.settle(kTapPort, 400000), "no TAP answer to a scan packet cut off");
+    bridge.follow_framer(kTapPort);
+  }
+  harness.require(bridge.settle(kTapPort, 400000), "TAP answers to scan packets missing");
+  tap(to_root(), TMB_OP_READ_COUNTERS);
+  session.finish();
+}
+
+// GIVE-UPS, RESYNCHRONIZATION AND SCAN DATA REFUSED ON ITS HEADER
+
+TMB_TEST(framer_gaps, 20000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const uint32_t all = session.all_nodes();
+  const int vector_words = session.build().vector_words;
+
+  for (int port : {kParallel, kTapPort}) {
+    const std::string name = port_name(port);
+    auto seq = [&] { return static_cast<uint32_t>(bridge.framer_seq(port)); };
+    bridge.follow_framer(port);
+
+    // Command packets given up after their sync word and right before their CRC word
+    const uint32_t limit = port == kParallel ? 200 : 40000;
+    const uint32_t enable = TMB_IDLE_COMMAND_ENABLE | TMB_IDLE_SCAN_ENABLE;
+    session.ok(to_root(), TMB_OP_SET_IDLE,
+               {enable | (port == kParallel ? limit : TMB_IDLE_LIMIT_RESET), enable | (port == kTapPort ? limit : 40000)},
+               port);
+    const uint64_t wait = port == kParallel ? 4 * limit : limit + 2000;
+    for (int cut = 0; cut < 2; cut++) {
+      std::vector<uint32_t> words = framed(to_node(0), command_word(TMB_OP_ECHO, 3, seq()), random_words(harness, 3));
+      words.resize(cut == 0 ? 1 : words.size() - 1);
+      bridge.send_words(words, port);
+      if (port == kParallel) {
+        harness.require(harness.wait_until([&] { return harness.port_in().idle(); }, 1000), "port did not take the words");
+      }
+      bridge.idle(port, wait);
+      harness.step(wait);
+      harness.require(bridge.settle(port, 400000), name + ": no TIMEOUT response to a packet cut off");
+      bridge.follow_framer(port);
+    }
+    session.ok(to_root(), TMB_OP_SET_IDLE,
+               {TMB_IDLE_SCAN_ENABLE | TMB_IDLE_LIMIT_RESET, TMB_IDLE_SCAN_ENABLE | TMB_IDLE_LIMIT_RESET}, port);
+
+    // A sync word in the command word: the header fails and hunting finds the packet that begins there
+    std::vector<uint32_t> words{TMB_SYNC_WORD, to_node(0)};
+    const std::vector<uint32_t> good = framed(to_node(session.nodes() - 1), command_word(TMB_OP_NOP, 0, seq()), {});
+    words.insert(words.end(), good.begin(), good.end());
+    bridge.send_words(words, port);
+    harness.require(bridge.settle(port, 400000), name + ": answers to the resynchronized packets missing");
+    bridge.follow_framer(port);
+  }
+
+  // Parallel scan data refused on its header: duplicate, sequence and address. Nothing shifts.
+  std::vector<uint64_t> shifts;
+  for (int node = 0; node < session.nodes(); node++) shifts.push_back(harness.scan().shifts(node));
+  const std::vector<uint32_t> payload = random_words(harness, static_cast<size_t>(3 * vector_words));
+  session.ok(to_node(0), TMB_OP_NOP);
+  const uint32_t expected = bridge.framer_seq(kParallel);
+  bridge.send_words(framed(to_nodes(all), command_word(TMB_OP_SCAN_DATA, static_cast<uint32_t>(payload.size()),
+                                                       (expected - 1) & 0xFFu), payload));
+  bridge.send_words(framed(to_nodes(all), command_word(TMB_OP_SCAN_DATA, static_cast<uint32_t>(payload.size()),
+                                                       (expected + 5) & 0xFFu), payload));
+  bridge.send_words(framed(to_nodes(all, 1u), command_word(TMB_OP_SCAN_DATA, static_cast<uint32_t>(payload.size()),
+                                                           expected), payload));
+  bridge.send_words(framed(to_root(), command_word(TMB_OP_SCAN_DATA, static_cast<uint32_t>(payload.size()), expected),
+                           payload));
+  harness.require(bridge.settle(kParallel, 400000), "answers to the refused scan packets missing");
+  harness.step(400);
+  for (int node = 0; node < session.nodes(); node++) {
+    harness.check(harness.scan().shifts(node) == shifts[node],
+                  "node " + std::to_string(node) + " shifted a scan packet that its header check refused");
+  }
+  bridge.follow_framer(kParallel);
+  session.command(to_root(), TMB_OP_READ_COUNTERS);
+  session.command(to_root(), TMB_OP_READ_COUNTERS, {}, kTapPort);
+  session.finish();
+}

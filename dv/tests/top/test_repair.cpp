@@ -824,3 +824,60 @@ TMB_TEST(repair_rate_top, 400000000) {
   harness.check(solver_repairable > 0 && rate >= 99.0, line);
   session.finish();
 }
+
+// CHAIN LOADS AND CAPTURES WITH A DAMAGED RETURN
+
+TMB_TEST(chain_return_damaged, 20000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const int chain_bits = session.arrays() * static_cast<int>(TMB_REPAIR_BITS);
+  auto scatter = [&](int count) {
+    for (int index = 0; index < count; index++) {
+      const int array = static_cast<int>(harness.random_range(0, session.arrays() - 1));
+      session.ok(to_node(array / 4, 1u << (array % 4)), TMB_OP_WRITE_REPAIR, random_repair(session, array));
+    }
+  };
+  auto read_all = [&] {
+    for (int array = 0; array < session.arrays(); array++) {
+      session.ok(to_node(array / 4, 1u << (array % 4)), TMB_OP_READ_REPAIR);
+    }
+  };
+
+  // A capture whose second pass comes back damaged repeats its pair and keeps the right CRC
+  scatter(6);
+  harness.damage_chain(chain_bits, static_cast<int>(harness.random_range(0, chain_bits - 1)), false);
+  session.ok(to_root(), TMB_OP_CHAIN_CAPTURE);
+  harness.check(harness.chain_damage_count() == 1,
+                std::to_string(harness.chain_damage_count()) + " bits inverted in the capture, expected 1");
+
+  // A load whose checked pass comes back damaged once loads again and passes
+  scatter(6);
+  uint64_t before = harness.chain_damage_count();
+  harness.damage_chain(chain_bits, static_cast<int>(harness.random_range(0, chain_bits - 1)), false);
+  session.ok(to_root(), TMB_OP_CHAIN_LOAD);
+  harness.check(harness.chain_damage_count() - before == 1,
+                std::to_string(harness.chain_damage_count() - before) + " bits inverted in the load, expected 1");
+  read_all();
+
+  // Damaged in every pass, both attempts fail: CHAIN_ERROR and no register changes
+  scatter(6);
+  before = harness.chain_damage_count();
+  harness.damage_chain(chain_bits, static_cast<int>(harness.random_range(0, chain_bits - 1)), true);
+  bridge.model().chain_return_broken = true;
+  const Packet failed = session.command(to_root(), TMB_OP_CHAIN_LOAD);
+  harness.check(failed.status() == TMB_ST_CHAIN_ERROR && failed.payload.empty(),
+                "CHAIN_LOAD with every pass damaged: " + failed.describe());
+  harness.check(harness.chain_damage_count() - before >= 2,
+                std::to_string(harness.chain_damage_count() - before) +
+                    " bits inverted in the failed load, expected one per checked pass");
+  read_all();
+
+  // With the return whole again the root copy loads
+  harness.damage_chain(0, 0, false);
+  bridge.model().chain_return_broken = false;
+  session.ok(to_root(), TMB_OP_CHAIN_LOAD);
+  read_all();
+  session.ok(to_root(), TMB_OP_CHAIN_CAPTURE);
+  session.finish();
+}

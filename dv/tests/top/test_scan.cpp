@@ -15,13 +15,25 @@ class ScanBench {
   explicit ScanBench(Session& session_in)
       : session(session_in), harness(session_in.harness), bridge(session_in.bridge), chains(session_in.harness) {
     rebase();
+    shifts_before_.assign(nodes(), 0);
+    shifts_now_.assign(nodes(), 0);
     harness.every_cycle([this] {
       const uint64_t sent = harness.port_in().words_sent();
       for (auto& [target, cycle] : marks_) {
         if (!cycle && sent >= target) cycle = harness.cycle();
       }
+      shifts_before_ = shifts_now_;
+      for (int node = 0; node < nodes(); node++) shifts_now_[node] = chains.shifts(node);
     });
+
+    // A node's report takes in a shift one clock after the chain clock edge, so only the shifts
+    // seen by the previous clock are surely in it
+    bridge.scan_shifts_done = [this](int node) {
+      const uint64_t done = shifts_before_.at(node);
+      return done > shift_base_.at(node) ? done - shift_base_.at(node) : 0;
+    };
   }
+  ~ScanBench() { bridge.scan_shifts_done = nullptr; }
 
   Session& session;
   Harness& harness;
@@ -217,6 +229,8 @@ class ScanBench {
  private:
   std::vector<uint64_t> shift_base_;
   std::vector<uint64_t> capture_base_;
+  std::vector<uint64_t> shifts_before_;  // chain shifts seen after the previous clock
+  std::vector<uint64_t> shifts_now_;
   std::map<uint64_t, uint64_t> marks_;
 };
 
@@ -500,6 +514,329 @@ TMB_TEST(scan_overlap, 8000000) {
     bench.load(to_nodes(all), bench.random_vectors(length));
     bench.check_delivered("unload, round " + std::to_string(round));
     bench.read_all();
+  }
+  session.finish();
+}
+
+// SCAN_READ WHILE THE UNLOAD SHIFTS
+
+TMB_TEST(scan_read_while_shifting, 8000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  ScanBench bench(session);
+  const int length = 8;
+  const int chains = session.build().chains_per_node;
+  int reads = 0;
+  int partial = 0;
+
+  for (int round = 0; round < 40; round++) {
+    const int node = round % session.nodes();
+    const double ready[] = {1.0, 0.5, 0.2};
+    harness.port_out().ready = ready[round % 3];
+    harness.port_in().gap = 0;
+    bench.setup(1u << node, length, 1, true, 0xFF);
+    bench.load(to_node(node), bench.random_vectors(2 * length), TMB_MAX_SCAN_PAYLOAD, true, true);
+    bench.capture();
+
+    // Every unload step fails in a chain of its own, so the fail count, the first fail and the sticky
+    // chain bits all move at each step and a report mixed from two steps matches none
+    std::vector<int> order(chains);
+    for (int chain = 0; chain < chains; chain++) order[chain] = chain;
+    std::shuffle(order.begin(), order.end(), harness.random());
+    std::vector<uint32_t> words = bench.random_vectors(2 * length);
+    const std::vector<std::deque<bool>>& cells = bench.model(node).chains;
+    for (int vector = 0; vector < length; vector++) {
+      uint32_t expected = 0;
+      for (int chain = 0; chain < chains; chain++) {
+        const std::deque<bool>& chain_cells = cells[chain];
+        const int index = static_cast<int>(chain_cells.size()) - 1 - vector;
+        if (index >= 0 && chain_cells[index]) expected |= 1u << chain;
+      }
+      bench.set_slice(words, 2 * vector + 1, node, expected ^ (1u << order[vector % chains]));
+    }
+
+    // Packets of one to three steps, each followed by SCAN_READs while its steps shift
+    std::vector<Packet> requests;
+    const int step_words = 2 * bench.vector_words();
+    size_t at = 0;
+    while (at < words.size()) {
+      const int left = static_cast<int>((words.size() - at) / step_words);
+      const int steps = static_cast<int>(harness.random_range(1, std::min(left, 3)));
+      const std::vector<uint32_t> chunk(words.begin() + at, words.begin() + at + steps * step_words);
+      bridge.send(bridge.request(to_node(node), TMB_OP_SCAN_DATA, chunk));
+      at += chunk.size();
+      const int count = static_cast<int>(harness.random_range(1, 2));
+      for (int read = 0; read < count; read++) {
+        const Packet request = bridge.request(to_node(node), TMB_OP_SCAN_READ);
+        bridge.send(request);
+        requests.push_back(request);
+      }
+      harness.step(harness.random_range(0, 12));
+    }
+    harness.require(bridge.settle(kParallel, 400000), "SCAN_READ answers missing");
+    for (const Packet& request : requests) {
+      const Packet seen = bridge.wait(request);
+      reads++;
+      if (seen.payload.size() == 4 && seen.payload[1] > 0 && seen.payload[1] < static_cast<uint32_t>(length)) partial++;
+    }
+    bench.check_delivered("unload with reads, round " + std::to_string(round));
+    harness.check(bench.model(node).fail_count == static_cast<uint32_t>(length),
+                  "round " + std::to_string(round) + ": the model counts " +
+                      std::to_string(bench.model(node).fail_count) + " failing steps of " + std::to_string(length));
+    bench.read_all();
+  }
+  harness.note(std::to_string(reads) + " SCAN_READs behind unload packets, " + std::to_string(partial) +
+               " answered part way through the unload");
+  harness.check(partial >= 20, "only " + std::to_string(partial) + " SCAN_READs fell inside an unload");
+  session.finish();
+}
+
+// SCAN_READ WITH SCAN DATA RIGHT BEHIND IT
+
+// Echo responses of the nodes upstream hold the last node's SCAN_READ answer on the response channel,
+// while a one-shift compare packet waits behind the read. Each probe's expected vector is wrong in one
+// chain of its own, so a read that saw that shift would show the chain's sticky bit. SCAN_CONFIG
+// clears the sticky bits for the next round.
+TMB_TEST(scan_read_before_data, 1000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  ScanBench bench(session);
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+  const int last = session.nodes() - 1;
+  const uint32_t node_bit = 1u << last;
+  const int chains = session.build().chains_per_node;
+  const int slice_bit = last * chains;
+  const size_t pair_words = 2 * static_cast<size_t>(bench.vector_words());
+
+  for (int round = 0; round < 4; round++) {
+    // Compare mode with an unload window of one shift per probe
+    bench.setup(node_bit, chains, 1, true, 0xFF);
+    bench.load(to_node(last), bench.random_vectors(2 * chains), TMB_MAX_SCAN_PAYLOAD, false, true);
+    bench.capture();
+    bench.check_delivered("load before the probes of round " + std::to_string(round));
+    const std::vector<uint32_t> unload = bench.compare_unload(node_bit, chains, 0, 0xFF);
+
+    for (int probe = 0; probe < chains; probe++) {
+      const int echoes = static_cast<int>(harness.random_range(1, 4));
+      for (int echo = 0; echo < echoes; echo++) {
+        std::vector<uint32_t> payload(TMB_MAX_CMD_PAYLOAD);
+        for (uint32_t& word : payload) word = static_cast<uint32_t>(harness.random()());
+        const int node = static_cast<int>(harness.random_range(0, last - 1));
+        bridge.send(bridge.request(to_node(node), TMB_OP_ECHO, payload));
+      }
+      bridge.send(bridge.request(to_node(last), TMB_OP_SCAN_READ));
+
+      std::vector<uint32_t> pair(unload.begin() + probe * pair_words, unload.begin() + (probe + 1) * pair_words);
+      const uint32_t expected = (pair[pair_words / 2 + slice_bit / 32] >> (slice_bit % 32)) & 0xFFu;
+      bench.set_slice(pair, 1, last, expected ^ (1u << probe));
+      bench.load(to_node(last), pair, TMB_MAX_SCAN_PAYLOAD, false, true);
+      harness.require(bridge.settle(kParallel, 100000),
+                      "round " + std::to_string(round) + ", probe " + std::to_string(probe) + " not answered");
+    }
+
+    bench.check_delivered("probes behind SCAN_READ, round " + std::to_string(round));
+    bench.read_all();
+    const ScanNodeModel& model = bench.model(last);
+    harness.check(model.fail_count == static_cast<uint32_t>(chains) && model.fail_chains == 0xFFu,
+                  "the probes did not fail where planted: " + std::to_string(model.fail_count) + " fails, chains " +
+                      hex_word(model.fail_chains));
+  }
+  session.finish();
+}
+
+// CAPTURES WHILE THE NODE CONTROLLERS ARE BUSY
+
+namespace {
+
+// Ring commands that keep every node controller busy: ECHOs queued at one node, a READ_STATUS of
+// every node, a READ_FAIL of a running diagnosis array and a multicast NOP
+void busy_commands(ScanBench& bench, int busy, int echoes, int fail_array, std::vector<Packet>& posted) {
+  Harness& harness = bench.harness;
+  ModelBridge& bridge = bench.bridge;
+  auto post = [&](const Packet& request) {
+    bridge.send(request);
+    posted.push_back(request);
+  };
+  for (int index = 0; index < echoes; index++) {
+    std::vector<uint32_t> payload(32);
+    for (uint32_t& word : payload) word = static_cast<uint32_t>(harness.random()());
+    post(bridge.request(to_node(busy), TMB_OP_ECHO, payload));
+  }
+  for (int node = 0; node < bench.nodes(); node++) post(bridge.request(to_node(node), TMB_OP_READ_STATUS));
+  post(bridge.request(to_node(fail_array / 4, 1u << (fail_array % 4)), TMB_OP_READ_FAIL, {0}));
+  post(bridge.request(to_nodes(bench.session.all_nodes()), TMB_OP_NOP));
+}
+
+// Takes the answers of posted requests, so that none is left for a later request that reuses its
+// sequence number
+void collect(ModelBridge& bridge, std::vector<Packet>& posted, size_t count) {
+  count = std::min(count, posted.size());
+  for (size_t index = 0; index < count; index++) bridge.wait(posted[index], 2000000);
+  posted.erase(posted.begin(), posted.begin() + static_cast<long>(count));
+}
+
+}  // namespace
+
+TMB_TEST(scan_capture_busy_nodes, 30000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  ScanBench bench(session);
+  const uint32_t all = session.all_nodes();
+  const int nodes = session.nodes();
+  const int busy = 1 % nodes;
+  const int last = nodes - 1;
+  const bool directed = harness.options().seed == 1;
+
+  // Marches that run through every capture: a diagnosis run with faults on slot 3 of the busy node
+  // and the last node, whose FIFOs fill and stall until read, and production runs on slot 2
+  std::vector<int> diagnosed{busy * 4 + 3, last * 4 + 3};
+  for (int array : diagnosed) {
+    const int depth = session.slot(3).depth;
+    const int width = session.slot(3).width;
+    for (int fault = 0; fault < 12; fault++) {
+      const int row = static_cast<int>(harness.random_range(0, depth - 1));
+      const int bit = static_cast<int>(harness.random_range(0, width - 1));
+      harness.ram(array / 4, 3).inject((fault % 2 ? "SA1 row=" : "SA0 row=") + std::to_string(row) + " bit=" +
+                                           std::to_string(bit), harness.cycle());
+    }
+  }
+  session.configure(to_nodes(all), march_c_minus());
+  session.start(to_nodes(all, 1u << 2), start_flags(false, false, false, TMB_BG_CHECKERBOARD));
+  session.start(to_node(busy, 1u << 3), start_flags(true, true, false, TMB_BG_SOLID));
+  if (last != busy) session.start(to_node(last, 1u << 3), start_flags(true, false, false, TMB_BG_ROW_STRIPE));
+
+  const int sets = directed ? 2 : 3;
+  int overlapped = 0;  // TAP commands sent while parallel words still waited
+  for (int set = 0; set < sets; set++) {
+    const bool compare = set % 2 == 1;
+    const int length = directed ? (set == 0 ? 24 : 40) : static_cast<int>(harness.random_range(4, 48));
+    const int pulses = static_cast<int>(harness.random_range(1, 3));
+    const uint32_t compare_mask = compare ? static_cast<uint32_t>(harness.random_range(1, 255)) : 0xFFu;
+    const int patterns = directed ? 3 : static_cast<int>(harness.random_range(2, 4));
+    const std::string name = std::string(compare ? "compare" : "MISR") + " set " + std::to_string(set) + ", " +
+                             std::to_string(length) + "-vector chains";
+    harness.port_in().gap = directed ? 0.0 : 0.1;
+
+    // The setup goes in behind the busy node's queue, without waiting for its answer
+    for (int node = 0; node < nodes; node++) bench.chains.set_length(node, length);
+    bridge.sync_chains();
+    std::vector<Packet> posted;
+    busy_commands(bench, busy, 6, diagnosed[0], posted);
+    const uint32_t word0 = static_cast<uint32_t>(length) | (static_cast<uint32_t>(pulses) << 16) | (compare ? 1u << 20 : 0u);
+    posted.push_back(bridge.request(to_nodes(all), TMB_OP_SCAN_CONFIG, {word0, compare_mask}));
+    bridge.send(posted.back());
+
+    // In the first set a packet cut off by the idle limit comes next, as in the ring model's case
+    if (set == 0) {
+      std::vector<uint32_t> words = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, bench.random_vectors(4)).frame();
+      words.resize(3 + bench.vector_words());
+      bridge.send_words(words);
+      harness.require(harness.wait_until([&] { return harness.port_in().idle(); }, 200000),
+                      "the port did not take the cut packet");
+      const uint64_t wait = 2 * TMB_IDLE_LIMIT_RESET;
+      bridge.idle(kParallel, wait);
+      harness.step(wait);
+      bridge.follow_framer(kParallel);
+    }
+
+    // Each pattern: busy commands, the load, the capture, then a report of every node and more busy
+    // commands, which wait at the injection while the capture waits. TAP commands come in while
+    // the parallel port's words are still going in.
+    for (int pattern = 0; pattern < patterns; pattern++) {
+      const size_t earlier = posted.size();
+      busy_commands(bench, busy, 4, diagnosed[pattern % 2], posted);
+      const std::vector<uint32_t> data =
+          compare ? bench.compare_unload(all, length, 3, compare_mask) : bench.random_vectors(length);
+      bench.load(to_nodes(all), data, TMB_MAX_SCAN_PAYLOAD, !directed, compare);
+      posted.push_back(bridge.request(to_root(), TMB_OP_SCAN_CAPTURE));
+      bridge.send(posted.back());
+      for (int node = 0; node < nodes; node++) {
+        posted.push_back(bridge.request(to_node(node), TMB_OP_SCAN_READ));
+        bridge.send(posted.back());
+      }
+      busy_commands(bench, busy, 2, diagnosed[(pattern + 1) % 2], posted);
+
+      // A status snapshot from the TAP can overtake the parallel port's older ones in the bridge, so
+      // the TAP sends commands that answer alike at any time
+      overlapped += !harness.port_in().idle();
+      posted.push_back(bridge.request(to_node(last), TMB_OP_ECHO, bench.random_vectors(1), kTapPort));
+      bridge.send(posted.back(), kTapPort);
+      posted.push_back(bridge.request(to_nodes(all), TMB_OP_NOP, {}, kTapPort));
+      bridge.send(posted.back(), kTapPort);
+      collect(bridge, posted, earlier);
+    }
+
+    // The unload of the last capture
+    const std::vector<uint32_t> unload =
+        compare ? bench.compare_unload(all, length, 2, compare_mask) : bench.random_vectors(length);
+    bench.load(to_nodes(all), unload, TMB_MAX_SCAN_PAYLOAD, !directed, compare);
+    harness.require(bridge.settle_all(2000000), name + ": answers missing");
+    collect(bridge, posted, posted.size());
+    bench.check_delivered(name);
+    bench.read_all();
+    uint32_t signature = 0;
+    for (int node = 0; node < nodes; node++) signature |= compare ? bench.model(node).fail_count : bench.model(node).misr;
+    harness.check(signature != 0, name + ": the unload shows nothing in the model, so the check is empty");
+  }
+  harness.port_in().gap = 0.25;
+  harness.note(std::to_string(overlapped) + " TAP commands went in while parallel words waited");
+
+  // The marches kept running through every capture
+  std::vector<int> runs = diagnosed;
+  for (int node = 0; node < nodes; node++) runs.push_back(node * 4 + 2);
+  std::sort(runs.begin(), runs.end());
+  runs.erase(std::unique(runs.begin(), runs.end()), runs.end());
+  session.run(runs, 8000000, nullptr, 2000);
+  for (int array : diagnosed) session.check_stream(array);
+  session.finish();
+}
+
+// COMPARE COUNTS AT THEIR LIMIT
+
+TMB_TEST(scan_count_saturation, 40000000) {
+  Session session(harness);
+  session.boot();
+  ScanBench bench(session);
+  const uint32_t all = session.all_nodes();
+  const int length = 16384;
+  const uint32_t compare_mask = harness.options().seed == 1 ? 0xFFu : static_cast<uint32_t>(harness.random_range(1, 255));
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+
+  // Every unload shift differs: the fail count stops at 65,535 in the fourth window
+  bench.setup(all, length, 1, true, compare_mask);
+  bench.load(to_nodes(all), bench.random_vectors(2 * length), TMB_MAX_SCAN_PAYLOAD, false, true);
+  for (int window = 0; window < 4; window++) {
+    bench.capture(8 * static_cast<uint64_t>(length) + 60000);
+    bench.load(to_nodes(all), bench.compare_unload(all, length, 1, compare_mask), TMB_MAX_SCAN_PAYLOAD, false, true);
+  }
+  bench.check_delivered("four windows of failing shifts", 4000000);
+  bench.read_all();
+  for (int node = 0; node < bench.nodes(); node++) {
+    harness.check(bench.model(node).fail_count == kScanCountLimit,
+                  "node " + std::to_string(node) + ": the model's fail count is " +
+                      std::to_string(bench.model(node).fail_count) + ", so the limit was not reached");
+  }
+
+  // No difference in the first 65,536 unload shifts, then one in every shift: the first failing
+  // index stops at 65,535
+  bench.setup(all, length, 1, true, compare_mask);
+  bench.load(to_nodes(all), bench.random_vectors(2 * length), TMB_MAX_SCAN_PAYLOAD, false, true);
+  for (int window = 0; window < 5; window++) {
+    bench.capture(8 * static_cast<uint64_t>(length) + 60000);
+    bench.load(to_nodes(all), bench.compare_unload(all, length, window < 4 ? 0 : 1, compare_mask),
+               TMB_MAX_SCAN_PAYLOAD, false, true);
+  }
+  bench.check_delivered("a first failure past 65,535 shifts", 4000000);
+  bench.read_all();
+  for (int node = 0; node < bench.nodes(); node++) {
+    harness.check(bench.model(node).fail_seen && bench.model(node).first_fail == kScanCountLimit,
+                  "node " + std::to_string(node) + ": the model's first failing index is " +
+                      std::to_string(bench.model(node).first_fail) + ", so the limit was not reached");
   }
   session.finish();
 }
