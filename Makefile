@@ -6,7 +6,30 @@ JOBS ?= $(shell nproc)
 VFLAGS ?= --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -O2 --x-assign unique --x-initial unique
 BUILDS := large small
 
-.PHONY: all lint test elab model coverage formal mutants synth pnr clean test-top-small
+# COVERAGE
+# COVERAGE=1 builds every bench with line and cover-property coverage into build/coverage, so the
+# plain and the instrumented binaries never mix. Every process writes its own .dat file there.
+COVERAGE ?=
+ifneq ($(filter-out 0 1,$(COVERAGE)),)
+$(error COVERAGE must be 0 or 1)
+endif
+ifeq ($(COVERAGE),1)
+TEST_BUILD := $(BUILD)/coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user --coverage-per-instance \
+  $(CURDIR)/dv/coverage/exclusions.vlt
+COVERAGE_DEPS := dv/coverage/exclusions.vlt
+else
+TEST_BUILD := $(BUILD)
+COVERAGE_FLAGS :=
+COVERAGE_DEPS :=
+endif
+COVERAGE_BUILD := $(BUILD)/coverage
+
+# Coverage data of the benches, per build, as shell patterns
+COVERAGE_DATA_large :=
+COVERAGE_DATA_small :=
+
+.PHONY: all lint test elab model coverage coverage-report formal mutants synth pnr clean test-top-small
 
 all: lint test elab
 
@@ -21,8 +44,24 @@ lint-%:
 TEST_TARGETS :=
 -include $(sort $(wildcard dv/tb/*/bench.mk))
 
+# The top-level suite is the longest target, so it starts first
 test:
-	@BUILD=$(BUILD) MAKE="$(MAKE)" scripts/run_tests.sh $(TEST_TARGETS)
+	@BUILD=$(BUILD) LOG_DIR=$(TEST_BUILD)/logs MAKE="$(MAKE)" scripts/run_tests.sh $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
+
+# COVERAGE REPORT
+COVERAGE_POINTS := dv/coverage/cover_points.txt
+COVERAGE_KNOWN := dv/coverage/known_misses.txt
+
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
+
+coverage-report:
+	python3 scripts/coverage_report.py --output $(COVERAGE_BUILD)/report \
+	  --cover-points $(COVERAGE_POINTS) --known $(COVERAGE_KNOWN) --exclusions dv/coverage/exclusions.vlt \
+	  $(foreach build,$(BUILDS),$(foreach data,$(COVERAGE_DATA_$(build)),--data $(build) '$(data)'))
 
 # FORMAL PROOFS
 include formal/formal.mk

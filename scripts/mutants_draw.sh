@@ -11,7 +11,8 @@ folders=${MUTANT_FOLDERS:-}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
-# Operators, tried in this order on each line: old token and new token around a #
+# Operators, tried in this order on each line: old token and new token around a #. A condition that
+# starts with a negation loses it, since a doubled one does not parse as SystemVerilog.
 operators=(
   " == # != "
   " != # == "
@@ -19,6 +20,7 @@ operators=(
   " || # && "
   "1'b1#1'b0"
   "1'b0#1'b1"
+  "if (!#if ("
   "if (#if (!"
   " - 1# + 1"
   " + 1# - 1"

@@ -1,5 +1,6 @@
 #!/bin/bash
-# Runs every mutant of the table against a copy of the sources; each one must be killed by its test.
+# Runs every mutant of the table against a copy of the sources; each one must be killed by its test
+# or proved equivalent.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -10,6 +11,12 @@ units=${MUTANT_UNITS:-ingress fabric array tap root node fail common ra repair s
 jobs=${MUTANT_JOBS:-4}
 top_jobs=${MUTANT_TOP_JOBS:-2}
 only=("$@")
+builds=(small large)
+slang=${SLANG:-slang}
+sby=${SBY:-sby}
+eqy=${EQY:-eqy}
+proof_limit=${MUTANT_PROOF_LIMIT:-600}
+proof_jobs=${MUTANT_PROOF_JOBS:-2}
 
 # Shorter runs of the unit benches; a mutant needs one failing check, not the full target figures
 declare -A quick=(
@@ -45,7 +52,27 @@ run_one() {
   fi
   awk -v number="$line" -v text="$new" 'NR == number { print text; next } { print }' "$file" >"$work/src/$file"
 
-  # A build error is no kill
+  # A mutant that the lint's elaboration or the synthesis read refuses does not build, and a build
+  # error is no kill. The simulator alone would only warn on an elaboration $error.
+  local build_name
+  for build_name in "${builds[@]}"; do
+    if ! (cd "$work/src" && $slang --quiet -f "rtl/tmb_$build_name.f" -f rtl/sva/sva.f --top tmb_top) \
+      >>"$work/elab.log" 2>&1; then
+      echo "broken $id: does not elaborate ($file:$line, $build_name build), see $work/elab.log" \
+        >"$work/result"
+      return
+    fi
+    if ! make -C "$work/src" --no-print-directory BUILD="$work/build" "elab-$build_name" \
+      >>"$work/elab.log" 2>&1; then
+      echo "broken $id: synthesis does not read it ($file:$line, $build_name build), see $work/elab.log" \
+        >"$work/result"
+      return
+    fi
+  done
+  if [ "$test" = eqy ] || [ "$test" = equiv ]; then
+    run_proof "$work" "$id" "$file" "$line"
+    return
+  fi
   if ! make -C "$work/src" --no-print-directory BUILD="$work/build" ${quick[$test]} "build-$test" \
     >"$work/build.log" 2>&1; then
     echo "broken $id: does not build ($file:$line), see $work/build.log" >"$work/result"
@@ -68,6 +95,57 @@ run_one() {
   fi
 }
 
+# Runs the equivalence proofs of a row (dv/mutants/eqy/ID.sby, ID.eqy, ID_*.sby and ID_*.eqy) in a
+# folder where gold is the original sources and gate the mutant copy. The mutant is proved
+# equivalent only when every proof passes, and every task of each. A failed, undecided or timed-out
+# proof leaves it a survivor.
+run_proof() {
+  local work=$1 id=$2 file=$3 line=$4
+  local proofs=() proof name failed="" root=$PWD
+  for proof in dv/mutants/eqy/"$id".sby dv/mutants/eqy/"$id".eqy dv/mutants/eqy/"$id"_*.sby \
+    dv/mutants/eqy/"$id"_*.eqy; do
+    [ -f "$proof" ] && proofs+=("$proof")
+  done
+  if [ ${#proofs[@]} -eq 0 ]; then
+    echo "survived $id: no proof in dv/mutants/eqy ($file:$line)" >"$work/result"
+    return
+  fi
+  rm -rf "$work/proof"
+  mkdir -p "$work/proof"
+  ln -s "$root" "$work/proof/gold"
+  ln -s "$work/src" "$work/proof/gate"
+  for proof in "${proofs[@]}"; do
+    name=$(basename "$proof")
+    cp "$proof" "$work/proof/$name"
+    if [[ "$name" == *.sby ]]; then
+      # One DONE line for each task, and each must say PASS
+      if ! (cd "$work/proof" && TMPDIR=/tmp timeout "$proof_limit" $sby -f "$name") \
+        >"$work/proof/${name%.*}.log" 2>&1 ||
+        ! awk '/DONE \(/ { done++; if ($0 !~ /DONE \(PASS, rc=0\)/) bad++ }
+          END { exit !(done > 0 && bad == 0) }' "$work/proof/${name%.*}.log"; then
+        failed="$failed ${name%.*}"
+      fi
+    else
+      if ! (cd "$work/proof" && TMPDIR=/tmp timeout "$proof_limit" $eqy -f -j "$proof_jobs" "$name") \
+        >"$work/proof/${name%.*}.log" 2>&1 || [ ! -f "$work/proof/${name%.*}/PASS" ]; then
+        failed="$failed ${name%.*}"
+      fi
+    fi
+  done
+  if [ -n "$failed" ]; then
+    echo "survived $id: proof not passed:$failed ($file:$line), see $work/proof" >"$work/result"
+  else
+    echo "proved equivalent $id: ${proofs[*]}" >"$work/result"
+  fi
+}
+
+# True when the log has a FAIL line other than a wall-clock time-out. One awk pass reads the whole
+# file, because a grep that stops at its first match can kill the writer of a pipe, and under
+# pipefail such a pipe is false.
+real_failure() {
+  awk '/^FAIL / && !/wall-clock limit/ { found = 1 } END { exit !found }' "$1"
+}
+
 # Runs one test target of a mutant copy. The top-level suite stops at the first failing test, since
 # one failure is a kill, and its known failures never count as one.
 run_test() {
@@ -85,7 +163,7 @@ run_test() {
   local runner=$!
   # A wall-clock time-out is no kill; the cycle watchdog's failure is one
   while kill -0 "$runner" 2>/dev/null; do
-    if grep -E '^FAIL ' "$work/test.log" | grep -q -v 'wall-clock limit'; then
+    if real_failure "$work/test.log"; then
       pkill -TERM -P "$runner" 2>/dev/null
       kill -TERM "$runner" 2>/dev/null
       wait "$runner" 2>/dev/null
@@ -95,7 +173,7 @@ run_test() {
   done
   wait "$runner"
   local status=$?
-  if grep -E '^FAIL ' "$work/test.log" | grep -q -v 'wall-clock limit'; then
+  if real_failure "$work/test.log"; then
     return 1
   elif grep -q -E '^FAIL ' "$work/test.log"; then
     return 2
@@ -125,10 +203,23 @@ for id in "${selected[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "broken $id: no result")
   echo "$result"
   case "$result" in
-    killed* | waived*) killed=$((killed + 1)) ;;
+    killed* | waived* | "proved equivalent"*) killed=$((killed + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done
 echo "mutants not run, their unit waits for its tests: $skipped"
+# The failures again at the end, where a truncated log still shows them
+for id in "${selected[@]}"; do
+  result=$(cat "$build/$id/result" 2>/dev/null || echo "broken $id: no result")
+  case "$result" in
+    killed* | waived* | "proved equivalent"*) ;;
+    *)
+      echo "FAILED $result"
+      for log in "$build/$id"/{elab,build,test}.log; do
+        [ -f "$log" ] && tail -n 20 "$log" | sed "s|^|  $id $(basename "$log"): |"
+      done
+      ;;
+  esac
+done
 echo "mutants: $killed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -2,21 +2,32 @@
 # Runs the test targets a few at a time, sums their closing counts and fails if any target failed.
 set -u
 jobs=${TEST_JOBS:-3}
-mkdir -p "$BUILD/logs"
+logs=${LOG_DIR:-$BUILD/logs}
+mkdir -p "$logs"
 
+# A target's builds are independent of each other, so make runs two at a time
 run_target() {
   local target=$1
   local start=$SECONDS
-  rm -f "$BUILD/logs/$target.status"
-  if $MAKE --no-print-directory "$target" >"$BUILD/logs/$target.log" 2>&1; then
-    echo ok >"$BUILD/logs/$target.status"
+  rm -f "$logs/$target.status"
+  if $MAKE --no-print-directory -j 2 "$target" >"$logs/$target.log" 2>&1; then
+    echo ok >"$logs/$target.status"
   else
-    echo failed >"$BUILD/logs/$target.status"
+    echo failed >"$logs/$target.status"
   fi
-  echo "$((SECONDS - start))" >"$BUILD/logs/$target.seconds"
+  echo "$((SECONDS - start))" >"$logs/$target.seconds"
+  times >"$logs/$target.times"
+  awk 'NR == 2 {
+    total = 0
+    for (field = 1; field <= 2; field++) {
+      split($field, part, "m")
+      total += part[1] * 60 + part[2]
+    }
+    printf "%.0f\n", total
+  }' "$logs/$target.times" >"$logs/$target.cpu"
 }
 export -f run_target
-export BUILD MAKE
+export BUILD MAKE logs
 
 printf '%s\n' "$@" | xargs -P "$jobs" -I {} bash -c 'run_target "$1"' _ {}
 
@@ -24,18 +35,19 @@ passed=0
 failed=0
 status=0
 for target in "$@"; do
-  log="$BUILD/logs/$target.log"
-  result=$(cat "$BUILD/logs/$target.status" 2>/dev/null || echo failed)
-  seconds=$(cat "$BUILD/logs/$target.seconds" 2>/dev/null || echo "?")
+  log="$logs/$target.log"
+  result=$(cat "$logs/$target.status" 2>/dev/null || echo failed)
+  seconds=$(cat "$logs/$target.seconds" 2>/dev/null || echo "?")
+  cpu=$(cat "$logs/$target.cpu" 2>/dev/null || echo "?")
   line=$(grep -E '^[A-Za-z-]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
-    echo "$target: no closing count ($result, ${seconds} s)"
+    echo "$target: no closing count ($result, ${seconds} s wall, ${cpu} s processor)"
     tail -n 20 "$log"
     failed=$((failed + 1))
     status=1
     continue
   fi
-  echo "$target: $line ($result, ${seconds} s)"
+  echo "$target: $line ($result, ${seconds} s wall, ${cpu} s processor)"
   if [ "$result" != ok ]; then
     status=1
     grep -E '^(FAIL|ERROR)' "$log" | head -n 20
