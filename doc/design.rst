@@ -24,9 +24,20 @@ shifted word into the reserved slot and removes the captured response word.
 snapshot, which crosses by a request and acknowledge handshake so that Capture-DR never waits for
 ``clk``. A TAP reset flushes the clk sides and sends a one-clock ``tap_reset`` pulse to the core. A core
 reset flushes the TCK sides through a handshake, and the TCK side reports ``in_ready`` low until both
-sides are empty and boot is done. Each side of ``tmb_async_fifo`` resets its own gray pointer. The
-receiver takes the pointer one clock after its synchronizer and holds the falling down flag for that
-clock, so a pointer cleared by reset is never seen before the down flag.
+sides are empty and boot is done.
+
+A reset or a flush of either side of ``tmb_async_fifo`` empties the whole FIFO. The side that clears
+resets its own state, pointer, gray pointer and synchronizer, raises its down flag, and then raises and
+drops its request twice, each time waiting for the peer's acknowledge to follow. The peer zeroes its
+pointer while it sees a request and acknowledges it, and neither side moves its pointer while it sees
+the other's down flag. The second request is needed because the acknowledge path (the peer's
+acknowledge flop and its two synchronizer stages) can still hold three values from before the clear.
+They can satisfy the wait before the first request, the first request and its release, but never the
+second request. A side therefore never runs on an acknowledge that was caused before its clear began,
+whatever the ratio of the clocks and however often either side resets during the handshake. The receiver takes the gray pointer one clock after its synchronizer and
+holds the falling down flag for that clock, so a pointer zeroed by a clear is never seen before the
+down flag. A clear with both clocks running takes up to five round trips through the synchronizers, and
+a side that is held in reset, or whose clock is stopped, holds the other side's clear until it runs again.
 
 Ingress
 -------
@@ -59,12 +70,19 @@ flight on the credit loop, which the router bench showed to be the exact minimum
 The buffer is read separately by the local and the forward copy, and a word is freed when both copies
 are done. A response crosses a node in two clocks. A command packet leaves in the clock after its last
 word arrived. Scan data passes cut-through, one extra clock per node for its route word, and always goes
-to the end of the ring. Local responses are injected between passing packets, packet by packet, in fair
-alternation.
+to the end of the ring. The forward copy holds the tail of a scan packet that the node takes until the
+scan unit has accepted it, whatever the scan unit's ready does. The local copy of such a packet starts
+in the clock its command word arrives, a word ahead of the forward copy, so a tail that the scan unit
+takes at once is forwarded without a bubble. Local responses are injected between passing packets,
+packet by packet, in fair alternation.
 
 ``tmb_merge`` takes the ring's return. It looks each response up by port, epoch and sequence number in an
 8-entry table. A unicast response passes straight to the egress. A part of a multicast updates its
-entry, and the last part produces the merged response.
+entry, and the last part produces the merged response. The entry's count total is read when the part's
+command word arrives, and the part's count word is added to that copy in two 16-bit halves in its own
+clock. The update at the end of the part then only adds the carry of the lower half into the upper
+half, so the table read and the adder never share a clock, and the merged response leaves as early as
+before.
 
 ``tmb_egress`` takes whole responses from four sources (merge, root controller and the two framers),
 queues each into its port's 128-word buffer with the sync word in front and the CRC behind, and drops
@@ -82,7 +100,9 @@ strobe on the same clock.
 ``tmb_node_ctrl`` executes commands strictly in order. ``tmb_node_decode`` holds every command check, in
 the order state, parameters, budget, and ``tmb_node_response`` builds each response into a small output
 queue that sends it gap-free, because the router would otherwise stall passing traffic. The microcode
-store is 16 element words in flops, shared by the four sequencers.
+store is 16 element words in flops, shared by the four sequencers. A SCAN_READ answers from a copy of
+the scan report taken in its decode clock, as READ_STATUS answers from its snapshot, because an unload
+goes on updating the report while the response words are issued.
 
 ``tmb_fail_capture`` has one ``tmb_fail_slot`` per array. Each holds an 8-record FIFO with two write
 ports (``tmb_fail_fifo``), so a raw-view read of row 0 or 1 can write its main and its spare-row record in
@@ -91,14 +111,25 @@ and already net of every reservation, and a passing compare returns its slot. In
 is reserved and records beyond the room are counted and dropped. The slot also keeps the counters, the
 sticky column map and the data breakpoint compare, and raises the halt for stop on fail.
 
+The FIFO's count and pointers move in the clock of the push, but the records are written one clock
+later from a write stage. The stage holds both records and a registered enable and select for each of
+the eight words, so the compare's fail flag ends at a few flops instead of driving the write enables of
+the whole store. A read of a word that is still in the stage is taken from the stage, so a record can be
+read in the clock after its push, as before.
+
 Array slice
 -----------
 
 ``tmb_march_seq`` issues one operation per clock. The address generator and the next element are
 computed one clock ahead, so there is no bubble within or between elements. A stop stops issue at once,
 waits for the wrapper's pipeline to drain and keeps the first operation never issued as the stop point.
-Resume continues there. ``test_active`` comes from a flop that the sequencer loads with the next value of
+Resume continues there. DONE and STOPPED wait one clock longer than the drain, because the fail
+capture registers the halt of the last compare once, and the stop cause must be complete in the first
+clock that shows them. ``test_active`` comes from a flop that the sequencer loads with the next value of
 its started states, because the wrapper gates functional requests with it in front of every RAM enable.
+A stop taken during a pause is held as pending until the pause ends, since the pause must run whole.
+The sequencer stays in RUNNING to count the pause down but reports STOPPING from the clock the stop is
+taken.
 
 ``tmb_mem_wrap`` contains the main RAM (depth x (width + 2)) and the spare-row RAM (2 x (width + 2))
 behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The sequencer's issue decision arrives
@@ -118,6 +149,9 @@ Functional requests skip the request register, so their read data keeps the arra
 reach the RAMs through the same CAM and steering whenever the request register is empty, and they are
 ignored for as long as ``test_active`` is high. The read path from the RAMs through the column steering
 to ``func_read_data`` has no register, because the specification fixes the functional read latency.
+Functional accesses go on through a core reset. On arrays of read latency 2 the flag that marks a
+completed read therefore has no reset and simply follows the read enable of the clock before, so a
+read issued in the last clocks of reset still returns its data.
 
 The compare (``tmb_compare``) has two stages, XOR and then mask and reduce, aligned to the read latency
 behind the request register. A read's result leaves 3 + L clocks after issue, and the wrapper is busy
@@ -130,17 +164,32 @@ Root
 ``tmb_root_ctrl`` executes root commands one at a time and reads the framers' counters and the power
 scheduler's state. ``tmb_power_sched`` grants at most one array every two clocks. The first stage checks
 for every waiting array whether its weight fits the budget left after the grant in flight, and the
-second picks the lowest rank among those that fit with a 64-way tree. Releases are applied one per
+second picks the lowest rank among those that fit. For the pick, every pair of arrays is compared a
+clock ahead from the ranks of the next clock, and 2,016 flops in the large build hold which array of
+each pair goes first (lower rank, then lower index). An array is picked when it fits and waits and goes
+first against every other array that does, so the pick is one wide AND per array. A 64-way tree of rank
+comparisons behind the fit check did not meet the clock in the large build. Releases are applied one per
 clock, when an array's request drops.
 
 Redundancy analysis
 -------------------
 
-``tmb_ra_intake`` watches each array's compare results, one per clock. A decode stage finds up to two
-failing data columns of a syndrome and its spare-column bits. The update of the must-repair lines, the
-8-entry table of the remaining failing cells and the lists of failing spare lines is one
-read-modify-write of registers per clock, so back-to-back fails on one row or column need no forwarding.
-A table overflow, or a third must-repair row or column, makes the array unrepairable.
+``tmb_ra_intake`` watches each array's compare results, one per clock. Two decode stages find up to two
+failing data columns of a syndrome and its spare-column bits, because the 146-bit syndrome of the
+widest array does not decode in one clock. The first stage splits the data columns into groups of 16
+and registers, for each group, its lowest and highest failing column and its count of failing columns
+up to three. The second takes the lowest and the highest failing group and adds the counts, saturating
+at three. Both stages only pass records along, so every record keeps its order and the stages need no
+forwarding. The update of the must-repair lines, the 8-entry table of the remaining failing cells and
+the lists of failing spare lines is one read-modify-write of registers per clock, so back-to-back fails
+on one row or column need no forwarding either. A table overflow, or a third must-repair row or column,
+makes the array unrepairable.
+
+A fail record reaches the summary three clocks after its compare result. The intake reports as busy
+while a record is in either decode stage, and the search loads an array only when its intake is not
+busy, so RUN_RA can never read a table that misses the last fails of a run. In the node the path from
+the last compare result through DONE and the node controller to the search load is four clocks, so
+the search does not wait there and still takes 41 clocks per array.
 
 ``tmb_ra_search`` runs one array at a time after RUN_RA. Six walkers, one per order of the spare types,
 go over the 8 table entries in 8 clocks, each starting from the must-repair lines. The rows and columns
@@ -185,3 +234,9 @@ whose count is ahead of the strobes the node has seen is staged for the next pat
 idle flag and shifted only after the next strobe. The root's capture strobe arrives on every node in
 the same clock, and the unit gives its capture pulses with scan enable low. Unload either feeds a 32-bit
 MISR or compares with the expected vectors under the chain mask.
+
+The shift engine goes straight from the end of a shift, or from the capture pulses, into the next
+ready half, and the first capture pulse starts in the strobe's clock. In the large build a packet head
+may start to fill the half that is shifting, behind the engine. The idle flag rises in the last clock
+of the final shift. Injection parks one SCAN_CAPTURE while the root holds another, so a staged slice
+waits for at most the next two strobes.

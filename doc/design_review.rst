@@ -24,7 +24,7 @@ First review
      - serious
      - Nodes send plain status responses. A merge table at the ring's return, keyed by port, epoch and
        sequence, combines them. Injection holds a multicast while the table is full.
-     - ring protocol model; ``multicast_overlap``
+     - ring protocol model; ``multicast_overlap``, ``merge_table_full``
    * - O2
      - A fuse program overtakes an earlier repair-register write from the same port.
      - serious

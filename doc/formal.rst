@@ -2,26 +2,27 @@ Formal proofs
 =============
 
 We prove at small sizes the properties that random simulation reaches least often: that no command
-leaves a framer from a packet that failed a check, loss, duplication and order in the queues and the
-fail slot, one merged answer per multicast, the ring router's credits, and the power budget under
-every order of requests, releases and budget writes. Each proof runs under SymbiYosys on the unit's
-RTL, unchanged, inside a small wrapper in ``formal/`` that drives every input freely, holds reset on
-the first clock and states the properties as immediate assertions. The bound checkers hold most of
-the same properties as concurrent assertions, so simulation checks them too. Those they lack are
-listed under Limits.
+leaves a framer from a packet that failed a check, loss, duplication and order in the queues, the
+asynchronous FIFO and the fail slot, one merged answer per multicast, the ring router's credits, the
+order of its passing responses and of the command words it delivers and forwards, the time a passing
+response word can be held, and the power budget and the grant wait under every order of requests,
+releases and budget writes. Each proof runs under SymbiYosys on the unit's RTL, unchanged, inside a
+small wrapper in ``formal/`` that drives every input freely, holds reset on the first clock and states
+the properties as immediate assertions. The bound checkers hold the same properties as concurrent
+assertions, so simulation checks them too (see Simulation below).
 
-CI runs ``fifo:fifo``, ``fifo:fail_fifo``, the three ``fail_slot`` tasks, ``framer:check``,
-``framer:reach``, ``merge:check``, ``power_sched:grants``, ``ring_router:credits`` and
-``ring_router:reach``. The long proofs need more than the CI budget of 6 minutes. They are
-``framer:deep``, ``merge:deep``, ``merge:reach``, ``ring_router:full``, ``power_sched:budget``,
-``power_sched:wait`` and the three ``async_fifo`` tasks.
-
-``make formal`` runs the CI proofs in parallel (``FORMAL_JOBS``, 4 by default, the number of cores in
-CI) and ``make formal-long`` runs the long proofs. Each proof prints one result line with its run
-time and fails if it fails, reaches its time limit or ends undecided. The limit is 300 s for the CI
-proofs, 1800 s for ``framer:deep``, ``merge:deep`` and ``merge:reach``, and 900 s for the others. A
-bounded proof passes only to its stated depth. A single proof runs as ``make formal-<file>.<task>``
-(for example ``make formal-fifo.fail_fifo``), with its work folder and log under ``$(BUILD)/formal``.
+CI runs every proof except ``framer:deep``, ``merge:deep``, ``ring_router:path_deep``,
+``ring_router:path_small``, ``ring_router:tails_deep`` and ``async_fifo:reach``, which need more than
+the CI budget and run only in ``make formal-long``. ``make formal`` runs the CI list in parallel
+(``FORMAL_JOBS`` at a time, 4 by default). On 8 cores or more CI runs the proofs one at a time on a
+core beside the tests, where the whole list took 937 s. ``make formal-long`` runs the long list. Each
+proof prints one result line with its run time and fails if it fails, reaches its time limit or ends
+undecided. The limit is 300 s for every CI proof but ``async_fifo:order`` and ``async_fifo:clear``
+(900 s, which took 221 s and 255 s beside the tests), 1800 s for ``framer:deep``, ``merge:deep``,
+``ring_router:path_deep`` and ``ring_router:path_small``, and 3600 s for ``ring_router:tails_deep``
+and ``async_fifo:reach``. A bounded proof passes only to its
+stated depth. A single proof runs as ``make formal-<file>.<task>`` (for example
+``make formal-fifo.fail_fifo``), with its work folder and log under ``$(BUILD)/formal``.
 
 Method
 ------
@@ -34,7 +35,8 @@ Method
   because a queue never holds more than its depth.
 - The power scheduler's budget and wait proofs use a proof build of two lane partitions (8 arrays)
   with the small build's slot descriptors (weights 68, 68, 74 and 36), in ``formal/``. The grant proof
-  uses the small build (16 arrays).
+  uses the small build (16 arrays). The budget proof on the small build did not finish its induction
+  step within 300 s.
 - The framer proof parses the accepted input words by the packet rules of the specification, in a
   reference written in the wrapper: sync hunt, the resync after a header error, the header, sequence
   and address rules, CRC-32 computed bit by bit, the idle limit and the port reset. Every packet that
@@ -51,14 +53,65 @@ Method
   at its place in issue order.
 - The ring router proof keeps a credit book at each of its four ring ports. Senders upstream send
   only against a credit and receivers downstream return a credit only for a word they hold, and
-  each book must stay between zero and the buffer size.
+  each book must stay between zero and the buffer size. Its order proof tells passing responses from
+  the node's own by the verdict tag, which the router never reads, and follows one passing word.
+- The ring router's command path proof runs node 1 of the small build, which has nodes on both
+  sides. The wrapper applies the routing rules to every packet: a node takes a packet addressed to
+  it or with its bit in the broadcast mask, and a packet goes on when a node further down the ring
+  is addressed, and scan data always goes on. The class is known at the command word, so the route
+  word is counted then. Each copy numbers the words due to it in arrival order. A tracked word,
+  picked by the solver, must leave every copy that takes it at its number and unchanged, on the scan
+  stream if it is scan data, and no copy may deliver more words than are due to it. So each copy
+  delivers its words once, in order and unchanged, and no others. That a due word leaves at all is
+  a progress property, which is not proved for the command channel.
+- The scan tail proof decodes the words on ``cmd_out``. The tail of a scan packet that the node
+  takes may go on only after the local scan stream has handed that tail to the scan unit.
+- The command channel's stall proof bounds how long the head of each copy of the command buffer
+  can wait, on a fair link and a fair node: downstream returns a credit at least every 2 clocks
+  while it holds a word, the node takes an offered word within 2 clocks, and ``scan_hold`` stays
+  high for at most 2 clocks. The forward head, once the router offers it, leaves within 3 clocks,
+  and the local head within 6. The forward head is not timed while its store-and-forward packet is
+  incomplete, which depends on the sender upstream, or while its scan tail waits for the local
+  copy. These are bounds per word at the head, not per word in the buffer (see Limits).
+- The response channel's progress proof times one passing word, picked by the solver, from the
+  clock it enters the buffer to the clock it is on ``rsp_out``. It assumes a fair link: downstream
+  returns a credit at least every 2 clocks while it holds a word, and node responses are sent
+  without gaps and have at most 66 words (the route and command words and the 64-word response
+  payload limit). In every clock the arbiter then either sends a word or waits for a credit, and it
+  never waits more than 2 clocks in a row. The sends that can still come before the tracked word
+  are counted from the arbiter's state: the words ahead of it, a whole node response after each
+  passing packet that ends ahead of it, and the rest of the node response being sent, or a whole
+  one where the arbiter owes the node its turn. Every send lowers this count by at least one, and
+  it starts at no more than 3 + 4 × 66 = 267. So the word is on ``rsp_out`` within
+  3 × 267 + 3 = 804 clocks. The count, the age and the stall are assertions of the proof.
+- ``framer:deep`` computes the reference CRC in the word form, the register's step with a zero
+  word XORed with the data word's step from a zero register, which is how the framer computes it.
+  ``framer:crc`` proves that this equals the bit-serial definition. Both forms are built from
+  shifts and XORs, so both are linear over GF(2) in the register and data bits, and it is enough
+  that they agree on zero and on each of the 64 unit vectors. Solvers handle the equality of two
+  different XOR networks badly, and with the word form the deep proof no longer has to.
+- The asynchronous FIFO proof runs both clocks as free inputs (``multiclock on``), so every
+  interleaving of edges is covered. Its depth counts global steps, and an edge takes at least two
+  steps, so depth 60 is about 30 edges of each clock.
+- A full proof needs an invariant that induction can close. Where the solver does not find one by
+  itself, the wrapper states it as extra assertions, which are proved with the properties, so they
+  add no assumption. The async FIFO wrapper states that each side's copies of the other side's
+  pointer are older values of it and trail it in order, that the write pointer leads the oldest read
+  copy by at most the depth, that once a word has moved both sides run with no request or
+  acknowledge in flight, and where the tracked word sits. The power scheduler wrapper states that
+  the weight in use is the sum of the holders, that a grant leaves only in phase 0 to an array that
+  neither holds nor releases, and that a slot fit seen in phase 1 still holds for the weight in use.
+  For the wait it bounds the clocks left to the grant: while the watched array releases, every clock
+  applies one release at or below its index, and after that it is granted in the next phase 1
+  clock. The ring router wrapper states that on each link the sender's credits, the credit
+  registers, the words in flight and the words held add up to the buffer size.
 - In the new wrappers a value that the solver picks once (a tracked number or key) is loaded from a
   free input while reset is held. A register that only holds its own value was seen to become a
   free value in every clock once the model was optimized before the proof.
 - Wrappers with large RAMs map them to flops before the proof (``memory_map``), which keeps the read
   multiplexers of unused words out of the model.
-- ``abc pdr`` gives a full proof (an inductive invariant for every reachable state). ``abc bmc3``
-  gives a bounded proof to the stated depth.
+- ``abc pdr`` and ``smtbmc`` in prove mode (k-induction) give a full proof, for every reachable
+  state. ``abc bmc3`` gives a bounded proof to the stated depth.
 
 Proofs
 ------
@@ -78,10 +131,16 @@ Proofs
      - abc bmc3
      - bounded, 10 clocks
    * - ``framer:deep``
-     - as above
-     - The same properties to a depth at which a command packet can leave whole.
+     - as above, with the reference CRC in the word form
+     - The same properties two clocks deeper, where the first words of a command packet leave.
+     - smtbmc bitwuzla
+     - bounded, 12 clocks
+   * - ``framer:crc``
+     - the CRC-32 functions of the framer proof
+     - The word form of the CRC step equals the bit-serial definition for every register and data
+       word.
      - abc bmc3
-     - bounded, 13 clocks
+     - full (by linearity)
    * - ``framer:reach``
      - as above
      - The start of a command packet and of a scan packet, and an aborted scan tail, can each
@@ -98,12 +157,12 @@ Proofs
    * - ``merge:deep``
      - as above
      - The same properties to a depth at which the tracked answer can leave.
-     - abc bmc3
+     - smtbmc bitwuzla
      - bounded, 18 clocks
    * - ``merge:reach``
      - as above
      - A two-node answer with one error, and a full table, are reached.
-     - smtbmc yices, cover
+     - smtbmc bitwuzla, cover
      - cover, 18 clocks
    * - ``fail_slot:bounded``
      - tmb_fail_slot (slot 3 of the small build, 8 records)
@@ -131,7 +190,13 @@ Proofs
    * - ``ring_router:full``
      - as above
      - The same properties for every reachable state.
-     - abc pdr
+     - smtbmc yices, k-induction
+     - full
+   * - ``ring_router:order``
+     - as above
+     - Every passing response word leaves once, in its order among the passing words and unchanged,
+       and the router never holds more than the buffer and the output register.
+     - smtbmc yices, k-induction
      - full
    * - ``ring_router:reach``
      - as above
@@ -139,25 +204,92 @@ Proofs
        credit returns upstream.
      - smtbmc yices, cover
      - cover, 16 clocks
+   * - ``ring_router:path``
+     - tmb_ring_router with tmb_ring_buffer (node 1 of the small build), response channel idle
+     - Each copy of the command buffer delivers the words of the packets it takes by the routing
+       rules, once, in arrival order and unchanged, local scan words on the scan stream, and no other
+       words.
+     - smtbmc bitwuzla
+     - bounded, 12 clocks
+   * - ``ring_router:path_deep``
+     - as above
+     - The same properties deeper.
+     - smtbmc bitwuzla
+     - bounded, 15 clocks
+   * - ``ring_router:path_small``
+     - as above, in a proof build whose command payload limit is 2 words, so the command buffer
+       holds 8 words and 5 packets
+     - The same properties, through a full buffer and the wrap of both pointers and the packet
+       table.
+     - smtbmc bitwuzla
+     - bounded, 16 clocks
+   * - ``ring_router:path_small_reach``
+     - as above
+     - The sender upstream spends every credit, and words after the buffer's wrap leave both copies.
+     - smtbmc yices, cover
+     - cover, 16 clocks
+   * - ``ring_router:path_reach``
+     - as above
+     - A tracked word leaves both copies of a broadcast, a local scan word is delivered after a
+       packet that no copy takes, a forwarded word leaves with two words held downstream, and a
+       taken scan packet's tail goes on.
+     - smtbmc yices, cover
+     - cover, 12 clocks
+   * - ``ring_router:tails``
+     - as above
+     - The tail of a scan packet that the node takes goes on only after the scan unit has taken it.
+     - abc bmc3
+     - bounded, 17 clocks (20 in ``ring_router:tails_deep``)
+   * - ``ring_router:stalls``
+     - tmb_ring_router with tmb_ring_buffer (node 1 of the small build), response channel idle
+     - On a fair link and node, the forward head leaves within 3 clocks once offered, and the local
+       head within 6.
+     - smtbmc yices, k-induction
+     - full
+   * - ``ring_router:stalls_reach``
+     - as above
+     - The command path covers under the fairness assumptions, and a local head that waits
+       4 clocks.
+     - smtbmc yices, cover
+     - cover, 12 clocks
+   * - ``ring_router:progress``
+     - tmb_ring_router (node 0 of the small build), command channel idle
+     - Under a fair link, a passing response word is on ``rsp_out`` within 804 clocks of entering
+       the buffer.
+     - smtbmc yices, k-induction
+     - full
+   * - ``ring_router:progress_reach``
+     - as above
+     - A passing word waits 12 clocks with a packet end ahead of it, and waits at the head behind a
+       node response, so the bound is not vacuous.
+     - smtbmc yices, cover
+     - cover, 24 clocks
    * - ``power_sched:budget``
-     - tmb_power_sched
+     - tmb_power_sched (proof build, 8 arrays)
      - The weight in use never exceeds the budget, nor does it with the weight of the grant in
        flight added. The weight in use equals the weights of the arrays that hold or are releasing,
        plus the release being applied.
-     - abc pdr
+     - smtbmc yices, k-induction
      - full
    * - ``power_sched:grants``
-     - tmb_power_sched
+     - tmb_power_sched (small build, 16 arrays)
      - At most one grant in a clock and none in the clock after a grant. An array is never granted
        again until its request has been low for a clock.
      - abc pdr
      - full
    * - ``power_sched:wait``
-     - tmb_power_sched
-     - An array that waits alone, with its weight within the budget left, is granted within 24 clocks
-       while it keeps its request, no other array starts to wait and the budget is not written.
-     - abc bmc3
-     - bounded, 40 clocks
+     - tmb_power_sched (proof build, 8 arrays)
+     - An array that waits alone, with its weight within the budget left, is granted within
+       11 clocks (the number of arrays plus 3) while it keeps its request, no other array starts to
+       wait and the budget is not written.
+     - smtbmc yices, k-induction
+     - full
+   * - ``power_sched:reach``
+     - as above
+     - A watched array is granted after waiting 5 clocks or more behind releases, so the wait proof
+       is not vacuous.
+     - smtbmc yices, cover
+     - cover, 16 clocks
    * - ``fifo:fifo``
      - tmb_fifo (4 words of 4 bits)
      - Count never above the depth and equal to pushes less pops, full and empty agree with the
@@ -178,7 +310,7 @@ Proofs
      - full
    * - ``async_fifo:bounded``
      - tmb_async_fifo (as above)
-     - The same properties to a fixed depth.
+     - The same properties to a fixed depth, as a quick check beside the full proof.
      - abc bmc3, multiclock
      - bounded, 60 global steps
    * - ``async_fifo:reach``
@@ -192,8 +324,16 @@ Results
 -------
 
 Run times were measured on a shared 8-core machine while many other jobs ran, so they are only a
-guide. The CI list took 131 s of wall time with two proofs at a time (``FORMAL_JOBS=2``).
-The async FIFO proofs were not rerun on this revision, and their line gives the earlier run.
+guide. The new proofs' times below are from runs with at most one other proof beside them. The
+earlier CI list of 18 proofs took 288 s of wall time with two proofs at a time (``FORMAL_JOBS=2``),
+and its longest proof, ``async_fifo:order``, took 99 s when it ran alone. On this revision the CI
+list, at 27 proofs before ``ring_router:path_small_reach`` joined it, took 603 s with two at a time
+and a load average near 25 on the 8 cores. In that run ``async_fifo:order`` reached its 300 s limit
+(204 s in the earlier run), ``ring_router:tails`` failed as described under Limits, and every other
+proof passed, the slowest being ``power_sched:reach`` (168 s), ``fail_slot:check`` (159 s) and
+``merge:reach`` (97 s). In CI, with 8 proofs at a time, the wall time is set by the slowest proof.
+The long list passed on this revision, with its four proofs before ``ring_router:path_small`` joined
+it, in 1291 s of wall time with two at a time.
 
 .. list-table::
    :header-rows: 1
@@ -203,92 +343,177 @@ The async FIFO proofs were not rerun on this revision, and their line gives the 
      - Run time
    * - ``fifo:fifo``
      - proved
-     - 5 s
+     - 2 s
    * - ``fifo:fail_fifo``
      - proved
-     - 20 s
+     - 11 s
+   * - ``async_fifo:order``
+     - proved
+     - 204 s (99 s alone)
+   * - ``async_fifo:bounded``
+     - passed to depth 60 global steps
+     - 15 s
+   * - ``async_fifo:reach``
+     - cover reached at step 46
+     - 680 s, and 792 s in the long list on this revision
    * - ``fail_slot:check``
      - proved
-     - 98 s
+     - 45 s
    * - ``fail_slot:bounded``
      - passed to depth 12
-     - 43 s
+     - 28 s
    * - ``fail_slot:reach``
      - both covers reached, at steps 7 and 9
-     - 4 s
+     - 1 s
    * - ``framer:check``
      - passed to depth 10
-     - 28 s
+     - 20 s
    * - ``framer:deep``
-     - undecided, stopped with step 11 of 13 unfinished
-     - 520 s
+     - passed to depth 12
+     - 160 s, and 106 s in the long list
+   * - ``framer:crc``
+     - proved
+     - 2 s
    * - ``framer:reach``
-     - all three covers reached: scan start at step 8, aborted tail at step 9, command start at
-       step 10
-     - 19 s
+     - all three covers reached: scan start at step 8, aborted tail at step 9, command start at step
+       10
+     - 17 s
    * - ``merge:check``
      - passed to depth 12
-     - 27 s
+     - 24 s
    * - ``merge:deep``
-     - undecided, stopped after step 12 of 18
-     - 200 s
+     - passed to depth 18
+     - 375 s earlier, 758 s in the long list on this revision under a heavy load
    * - ``merge:reach``
-     - to depth 12 the full table was reached and the tracked answer was not, and a run to
-       depth 18 was stopped at step 14
-     - 20 s and about 240 s
+     - both covers reached, the full table at step 10 and the tracked answer at step 17
+     - 29 s
    * - ``ring_router:credits``
      - passed to depth 16
-     - 7 s
+     - 6 s
    * - ``ring_router:full``
-     - undecided, stopped at its limit of 900 s
-     - 900 s
+     - proved
+     - 3 s
+   * - ``ring_router:order``
+     - proved
+     - 3 s
    * - ``ring_router:reach``
      - both covers reached, at steps 6 and 7
      - 2 s
+   * - ``ring_router:path``
+     - passed to depth 12
+     - 41 s
+   * - ``ring_router:path_deep``
+     - passed to depth 15
+     - 500 s, and 393 s in the long list
+   * - ``ring_router:path_small``
+     - passed to depth 16
+     - 704 s
+   * - ``ring_router:path_small_reach``
+     - all eight covers reached, every credit spent at step 10 and words after the wrap at step 13
+     - 4 s
+   * - ``ring_router:path_reach``
+     - all five covers reached, at steps 7, 7, 8, 8 and 8
+     - 7 s
+   * - ``ring_router:tails``
+     - passes to 17 clocks (the router before the tail fix failed at step 7)
+     - 36 s beside the tests
+   * - ``ring_router:tails_deep``
+     - passes to 20 clocks
+     - 1,348 s
+   * - ``ring_router:stalls``
+     - proved
+     - 6 s
+   * - ``ring_router:stalls_reach``
+     - all five covers reached, the local head's 4-clock wait at step 10
+     - 6 s
+   * - ``ring_router:progress``
+     - proved, bound 804 clocks
+     - 2 s
+   * - ``ring_router:progress_reach``
+     - both covers reached, at steps 5 and 16
+     - 2 s
+   * - ``power_sched:budget``
+     - proved
+     - 25 s
    * - ``power_sched:grants``
      - proved
      - 7 s
-   * - ``power_sched:budget``
-     - undecided, stopped at 900 s
-     - 900 s
    * - ``power_sched:wait``
-     - undecided, stopped at 900 s after step 30 of 40 with no counterexample
-     - 900 s
-   * - ``async_fifo:order``
-     - undecided, stopped at 900 s with pdr at frame 67 (earlier run)
-     - 900 s
-   * - ``async_fifo:bounded``
-     - passed to depth 60 global steps, about 30 edges of each clock (earlier run)
-     - 312 s
-   * - ``async_fifo:reach``
-     - cover reached at step 42 (earlier run)
-     - 678 s
+     - proved, bound 11 clocks
+     - 21 s
+   * - ``power_sched:reach``
+     - cover reached at step 14
+     - 81 s
 
 The depths matter for what each bounded proof can see. A command packet needs 10 clocks from reset
 before its first word can leave the framer, so ``framer:check`` at depth 10 checks scan packets and
-aborted tails only, and command packets are checked by ``framer:deep``. The first merged answer
-cannot leave within 14 clocks, so ``merge:check`` checks only the table bound and that no answer
-leaves early. The checks on the answer's contents have not yet been run to a depth at which an answer
-can leave, and ``merge:deep`` did not reach its depth in the time we had.
+aborted tails only. ``framer:deep`` at depth 12 sees the route and command words of a command packet
+leave. A command packet leaves only after its CRC word has been checked, so the rule that no command
+leaves from a packet that failed a check is covered there, and the word-for-word match only for the
+first two words. The first merged answer cannot leave within 14 clocks, so ``merge:check`` checks
+only the table bound and that no answer leaves early, and the answer's contents are checked by
+``merge:deep``. At depth 12 the command path proof sees a few short packets through each copy, and
+``ring_router:path_reach`` shows the cases it reaches.
 
-Each queue proof was checked against a planted fault on a copy of the RTL (a tmb_fifo write to the
-read slot, a tmb_fail_fifo second record written with the first record's data). Both proofs failed
-within two seconds, as they must. The new proofs have not been checked against planted faults.
+Each queue proof was checked earlier against a planted fault on a copy of the RTL (a tmb_fifo write
+to the read slot, a tmb_fail_fifo second record written with the first record's data), and both
+failed within two seconds. The proofs closed on this revision were run against these planted faults,
+and each failed as it must:
 
-Known failures
---------------
+- tmb_async_fifo, a wrong full pattern and a write to the neighbouring slot (``async_fifo:order``
+  found counterexamples at steps 44 and 40).
+- tmb_power_sched, slot fits computed without the grant in flight (``power_sched:budget`` could no
+  longer close its induction).
+- tmb_ring_router, response credits ignored (``ring_router:full`` found a counterexample at step 7),
+  and the response buffer not popped on a last word (``ring_router:order`` found one at step 4).
 
-The power scheduler's signed slot index has been fixed, and we reran both proofs that it broke.
-Neither decides within 900 s. The budget proof runs pdr without a counterexample, and the wait proof
-found none within 30 steps. We also tried both with the rank comparisons cut to free values (a safe
-abstraction, since the budget and the lone waiter do not depend on the pick order), with the same
-outcome, so that change is not kept. Both stay in the long list as failures until they decide.
+- tmb_ring_buffer, a unicast to the node itself also forwarded (``ring_router:path`` found a
+  counterexample at step 5), and the local copy told to skip scan packets (step 7).
+- tmb_ring_router, the arbiter never marking a node response as served, so node responses can
+  follow each other without end (``ring_router:progress`` could no longer close its induction, and
+  a bounded run with 2-word node responses and a 1-clock credit wait found a counterexample at
+  step 7).
+- The CRC proof's bit-serial polynomial with its lowest bit set (``framer:crc`` found a
+  counterexample at step 1).
+
+In simulation, the framer bench with a payload bit flipped on its way into the packet store stopped
+on the framer checker's word-for-word assertion, and the router bench with the forwarding fault
+above stopped on the router checker's forwarded-word assertion. These faults were applied to copies
+of the RTL.
+
+The fail slot, framer, merge, grant and wait proofs have not been run against planted faults. For
+the wait proof, ``power_sched:reach`` shows that a long wait is reachable under its assumptions.
+
+Deep and undecided proofs
+-------------------------
 
 The framer and merge proofs did not finish at depths 12 and 14 within 600 s on the loaded machine,
-which is why the CI depths are 10 and 12. Their deeper runs, ``framer:deep`` and ``merge:deep``, are
-undecided, and so is the full router proof, so all three count as failures of ``make formal-long``
-until they decide. A run of ``framer:deep`` with smtbmc and yices to depth 12 did not finish step 11
-within 10 minutes either, so the engine is not changed.
+which is why their CI depths are 10 and 12. With the bit-serial reference CRC, ``framer:deep`` never
+finished step 11: abc bmc3 was stopped after 520 s, and smtbmc with yices and with bitwuzla after
+10 minutes each. With the word-form CRC, bitwuzla passes step 11 in under 3 minutes, and step 12 was
+still open when the run was stopped after 17 minutes. So ``framer:deep`` is now a bounded proof to
+depth 12 that passes, and depth 13, where more of a command packet would leave, is undecided.
+
+``merge:reach`` reaches the tracked answer at step 17 with bitwuzla in 29 s, where yices had stopped
+at step 14 after about 240 s, so it now runs in CI. ``merge:deep`` runs smtbmc with bitwuzla, which
+passed depth 18 in 375 s where abc bmc3 had stopped after step 12. Its first run with bitwuzla
+failed at step 15, because the wrapper's egress word counter wrapped on a passing packet of more
+than 8 words and took its tenth word for a command word. The RTL was right, and the counter now
+saturates. A run to depth 22 failed at step 18 after 14 minutes. Its counterexample needs two
+more parts of another multicast after that multicast has been answered, which the specification
+rules out and the wrapper allows, because it leaves other keys free. The second stray part commits
+in the clock after the answer frees its entry, the same clock allocates that entry to the tracked
+multicast, and the commit's write wins, so the tracked answer carries the stray part and leaves
+with the wrong status. The table now drops a part whose entry was freed or completed since its
+lookup, or that comes from a node outside the mask or from a node that already answered. With that
+change the same run to depth 22 passed every step up to 19 in 35 minutes and reached its 50-minute
+limit in step 20, so ``merge:deep`` stays at depth 18 in the long list. No strengthening of the merge proof has been tried, so the table bound and
+the tracked answer are proved to a bounded depth only. A full proof would need invariants that tie
+the wrapper's count of parts to the table entry, the input buffer and the two pipeline stages.
+
+``ring_router:path`` with abc bmc3 reached only step 13 in 300 s, and bitwuzla is about twice as
+fast on it, which sets its CI depth of 12. The async FIFO, power scheduler and ring router proofs
+that were undecided before close by the invariants described under Method.
 
 Limits
 ------
@@ -296,31 +521,81 @@ Limits
 - Each wrapper states its environment as assumptions. The fail FIFO assumes its caller never removes
   more records than it holds and never writes past the room left after the removal, because the fail
   slot reserves that room. The wait proof assumes that no other array starts to wait and that the
-  budget is not written while the array waits.
+  budget is not written while the array waits, so the bound holds for a lone waiter only. With
+  several waiters the rank decides, and a low rank can wait as long as better-ranked arrays keep
+  asking.
 - The framer proof runs the parallel port of the small build, with port reset, reset, the idle
-  settings, the egress grant and both output readies free. The TAP port is not proved. Yosys's
+  settings, the egress grant and both output readies free. The TAP port is not proved, though the
+  framer checker's reference parse runs on both ports in simulation. Yosys's
   read_slang takes no ``$onehot``, so the proof copy of tmb_framer_check has it rewritten as
   ``$countones(...) == 1``, which is the same function. The wrapper keeps 32 input words and 4
   expected packets and assumes neither is exceeded, which cannot happen within the proof depths.
 - The merge proof leaves packets with other keys free, so parts of other multicasts may be out of
-  order or repeated. Progress (the answer leaves within a bound) is not proved.
+  order or repeated. Before the table dropped stray parts, this let a repeated part of an answered
+  multicast reach the next multicast in the same entry at depth 19 (see Deep and undecided proofs).
+  Progress (the answer leaves within a bound) is not proved, and the answer's contents are proved to
+  depth 18 in the long list, and to depth 20 once by hand.
 - The fail slot proof has diagnosis mode on and stop on fail off, no breakpoints, and a clear only
   with no read in flight. Only the dropped counter is checked of the counters. An out-of-range
   select in the record word mux is replaced by free values, which can only add behaviour. The other
   half of the rule, that the sequencer issues a read in diagnosis mode only against a free slot, is
   checked in simulation by the march sequencer and fail capture checkers.
 - The async FIFO proof holds both sides in reset until each has seen a clock, then never resets or
-  flushes either side. Clearing from one side in mid-traffic is left to simulation. Synchronizer
-  flops sample exact values, so metastability is not modelled. No inductive strengthening of its
-  full proof has been tried yet.
+  flushes either side. Clearing from one side in mid-traffic is left to simulation, where the
+  crossing stress test runs it with a synchronizer model that resolves a late change at random.
+  In the proof, synchronizer flops sample exact values, so metastability is not modelled.
 - Rank writes are free in the budget and grant proofs, so the pick order is not checked, only that
   every pick is safe. Budget refusal is covered only through the budget proof.
-- The ring router proof keeps credit books only. Flit order and loss through the router and
-  progress within a bound are not proved, nor are the egress reservations. The command buffer holds
-  38 words, which cannot fill within 16 clocks, so on the command channel the bounded proof shows
-  only the early credit use and the full proof is needed for the rest.
-- The bound checkers do not yet hold these properties: the weight in use with the grant in flight,
-  no second grant before the request drops, and the bounded wait (tmb_power_sched), the data order
-  of tmb_fifo and tmb_async_fifo, and the framer proof's word-for-word match with a reference parse
-  (the framer checker counts accepted command packets against those that leave instead). The fail
-  FIFO's order is checked in simulation by the fail capture checker's own record queue.
+- The ring router proofs cover the credit books on both channels, the order and loss of passing
+  response words, and a passing word's hold time, for every reachable state. The command path
+  (local delivery, forwarding and broadcast) is proved to 12 clocks in CI and 15 in the long list
+  only. The command buffer holds 38 words, which cannot fill or wrap within those depths. The
+  proof build with an 8-word buffer (``ring_router:path_small``) fills and wraps it within 16 clocks,
+  and its tmb_pkg copy has only the command payload limit changed, which the router reads only to
+  size its buffer. Command packets longer than 4 words cannot complete there, which matters for
+  progress and not for these properties. The
+  command path proof has not been closed by induction, which would need invariants that tie every
+  buffer word and packet entry to the wrapper's count of due words. For the same reason, progress
+  on the command channel is proved only at the head of each copy (``ring_router:stalls``), and no
+  bound is proved for a word deeper in the buffer. The 38 command credits cannot run out within the
+  cover depths, so the forward head's wait for a credit is shown by the induction alone. A bounded run of the stall proof on a copy with an 8-word buffer
+  (the command payload limit set to 2) saw the forward head wait at step 18, and the bounds hold
+  there to depth 20.
+- The command path proof leaves the response channel idle and the progress proof the command
+  channel, because the two channels share nothing but the clock and reset.
+- The progress bound holds only under the fair link it assumes. A downstream node that holds its
+  credits longer, or a node response longer than 66 words, lengthens the wait. The bound is finite
+  because the arbiter lets a passing packet through between two node responses.
+- ``ring_router:tails`` found that the router sent a taken scan packet's tail on in the clock after
+  loading it into its local scan register, before the scan unit had accepted it. The router now
+  counts a tail as taken at the scan unit's handshake, and the proof passes to 17 clocks in CI. At
+  20 clocks each step takes more than twice as long as the one before, so it runs in the long list.
+
+Simulation
+----------
+
+Every property of a proof is also a concurrent assertion in the unit's bound checker, except the CRC
+form equality, which is about two functions and not about the design. The router's scan tail order
+is asserted in the router checker.
+The fail FIFO's order is checked by the fail capture checker's own record queue. The checkers keep
+their own models where a property needs one:
+
+- tmb_framer_checker parses the accepted words again by the packet rules, in the same way as the
+  proof's reference, with the words kept by accept number in a ring of 4096 and up to 36 expected
+  packets (a store full of packets without payload, and two more). Every packet that leaves must match
+  the oldest expected packet word for word, and its tail must carry the reference's verdict. The
+  checker fails if its own ring or queue would overflow.
+- tmb_fifo_checker keeps a queue of the accepted words and compares the head and the count.
+- tmb_async_fifo_checker gives each pushed word a serial and keeps the start of each write-side
+  pointer count. The read side must show the words in serial order from the count it last zeroed
+  to.
+- tmb_power_sched_checker adds the grant in flight to the weight in use, marks an array served
+  until its request drops, and watches a lone waiter as the wait proof does.
+- tmb_ring_router_checker keeps a queue of the passing response words, with the clock each one
+  arrived, and a queue per copy of the command words due to it by the routing rules. A passing word
+  that waited only through fair clocks (credits at least every 2 clocks while downstream holds
+  words, node responses of at most 66 words) must leave within 804 clocks. The head of each
+  command copy is timed in the same way, on stalls that start more than 8 clocks after the last
+  unfair clock.
+- tmb_merge_checker follows each part as it leaves the input buffer, merges it into a model entry
+  found by its own copy of the keys, and compares the answer's header, bitmaps, flags and count.

@@ -226,6 +226,10 @@ While ``test_active`` is high, functional reads return zero and functional write
 bits above the array's address width and data bits above its width are ignored on inputs and zero on
 outputs.
 
+Functional reads and writes go on while the core is in reset and keep their read latency. The reset
+clears the repair registers in its first clock, so a functional write in that clock still goes where the
+previous repair points, and a functional read issued in that clock or later returns the unrepaired row.
+
 Packets
 -------
 
@@ -442,7 +446,8 @@ A root command is a fence for the whole block. It waits until every ring command
 either port has been answered, and no ring packet is injected from either port while it waits or runs.
 So a fuse program follows earlier repair-register writes, and a budget change follows earlier starts.
 SCAN_CAPTURE is the one exception. Scan data packets may be injected while the root holds it, and
-ring commands may not (see Scan).
+ring commands may not. The injection also takes one more SCAN_CAPTURE while the root holds one, and
+keeps it until the root has answered the first (see Scan).
 
 Scan data packets are posted. They travel the whole ring and return to the root, which counts their
 tails. A node takes its slice of a scan data packet when it is the packet's unicast destination or is in
@@ -473,7 +478,9 @@ length 3.
 
 The merged status is OK when the error bitmap is zero and NODE_ERROR otherwise. Responses from one node
 come back in its command order. Responses from different nodes may arrive in any order and are matched
-by sequence number.
+by sequence number, so merged responses on one port also leave in any order. A part that reaches
+the table for an entry completed or freed since its lookup, from a node outside the mask, or from a
+node that already answered is dropped, so it never changes a merged response.
 
 Commands
 --------
@@ -1010,7 +1017,9 @@ The response has a node word and five words per slot, slot 0 first.
      - run cycles from grant to done, saturating
 
 The stop cause and stop point are those of the latest stop of the run, and zero before its first stop.
-START and CLEAR_STATUS clear them, and CLEAR_STATUS also clears the run flags.
+START and CLEAR_STATUS clear them, and CLEAR_STATUS also clears the run flags. An array enters DONE
+or STOPPED only after a fail or breakpoint stop from its last compare has reached it, so its stop
+cause and point never change while it stays DONE or STOPPED.
 Every word of the response is taken in the clock in which the node controller decodes the READ_STATUS,
 so the response shows the node as it was in that one clock. Commands decoded earlier at the node have
 taken effect in it and later ones have not. The dropped records and failing columns are taken one and
@@ -1156,39 +1165,47 @@ Capture
 
 SCAN_CAPTURE is a root command. Like every root command it waits at the injection until every ring
 command injected before it has been answered, and no ring command is injected until it has been
-answered. Scan data packets are not held by it. Once the root has taken the capture, it waits until the
+answered. Scan data packets are not held by it. A SCAN_CAPTURE that reaches the injection while the
+root holds another is taken into a one-entry park, so the scan data behind it goes on, and it passes
+to the root once the first has been answered. A third SCAN_CAPTURE waits at the injection until the
+park is free, and holds every packet behind it. Once the root has taken the capture, it waits until the
 tail of every scan packet injected before the capture has returned round the ring, then until every
 node's scan-idle flag has been seen set for 4 consecutive clocks after its two-register sideband delay,
 and then sends one strobe. Every node gives its capture pulses with scan enable low on the same clock,
 and the capture's response follows the strobe.
 
-A scan packet injected after the root took SCAN_CAPTURE belongs to the next pattern. It travels the ring
-as usual, and each node stages its slice in a free half of its double buffer but shifts it only after
-the strobe, and after the capture pulses. Such a packet never clears a node's scan-idle flag, so the
-capture does not wait for it, and loading the next pattern overlaps the capture's wait. The injection
-tags every scan packet with the number of SCAN_CAPTURE commands taken by the root before it, modulo 4,
-and each node counts the strobes it has seen. A packet whose count is ahead of the node's waits for the
-next strobe. The count is never more than one ahead, because the root takes one root command at a
-time and its strobe reaches every node before the root can take another command.
+A scan packet injected after the injection took SCAN_CAPTURE (handed to the root or parked) belongs to
+a later pattern. It travels the ring as usual, and each node stages its slice in a free half of its
+double buffer but shifts it only after the strobes it waits for, and after their capture pulses. Such a
+packet never clears a node's scan-idle flag, so the capture does not wait for it, and loading the next
+pattern overlaps the capture's wait. The injection tags every scan packet with the number of
+SCAN_CAPTURE commands it has taken before it, modulo 4, and each node counts the strobes it has seen. A
+packet whose count is ahead of the node's waits for the strobes between. The count is never more than
+two ahead, because the injection holds at most the root's capture and one parked capture, and the
+root's strobe reaches every node before it answers.
 
-A node with both halves taken stalls the next head on the ring's credits. Nothing staged is ever
-overwritten or dropped. When the next pattern's load arrives before the capture's strobe:
+Packets fill the two halves in turn, and a node takes a head when the half next in turn is empty. In
+the large build it also takes it when that half is shifting, because a node's slice arrives at one
+entry per four words, no faster than the shift reads it, so the new packet fills the half behind the
+shift. A head that finds the half still waiting to shift stalls on the ring's credits. Nothing staged
+is ever overwritten before it has shifted, or dropped. When the loads of later patterns arrive before
+the capture's strobe:
 
-- its first packet at a node is staged in the half that the current pattern's last packet does not
-  use, and waits for the strobe,
-- its second packet finds both halves taken. Its head waits in the node's router until the current
-  pattern's last packet has shifted out, which the capture needs anyway, and the ring, the injection
-  and the parallel port's input stall behind it meanwhile,
-- ring commands from either port wait at the injection until the capture has been answered. The
-  injection takes packets one at a time in its arbitration order, so a ring command taken while the
-  capture waits also holds every packet after it, scan data included. Loads overlap the wait only while
-  neither port sends a ring command.
+- a packet at a node is staged in the half that the current pattern's last packet does not use, or in
+  the large build behind that packet's shift, and waits for its strobe,
+- a packet that finds both halves taken waits with its head in the node's router until a half is free
+  (in the large build, until the current pattern's last packet starts to shift). The ring, the
+  injection and the parallel port's input stall behind it meanwhile,
+- ring commands from either port wait at the injection until the held and the parked capture have been
+  answered. The injection takes packets one at a time in its arbitration order, so a ring command
+  taken while a capture waits also holds every packet after it, scan data included. Loads overlap the
+  wait only while neither port sends a ring command.
 
-A third pattern's load cannot reach the nodes before the first strobe when the captures are sent on the
-parallel port with the loads. The second SCAN_CAPTURE waits at the injection until the first has been
-answered, and the third pattern's packets follow it in that port's order. A SCAN_CAPTURE sent on the TAP
-port is not ordered against the parallel port's loads, so the pattern that such a load joins depends on
-the order in which the injection takes the two packets.
+When the captures are sent on the parallel port with the loads, the third pattern's load may reach the
+nodes before the first strobe, because the second SCAN_CAPTURE waits in the park. The fourth pattern's
+load follows the third SCAN_CAPTURE, which waits at the injection until the first has been answered. A
+SCAN_CAPTURE sent on the TAP port is not ordered against the parallel port's loads, so the pattern that
+such a load joins depends on the order in which the injection takes the two packets.
 
 Unload
 """"""
@@ -1248,7 +1265,7 @@ Root commands
        packets, bit 31 enabled for scan data
      - none
    * - SET_BUDGET
-     - word 0 bits 15:0 budget
+     - word 0 bits 15:0 budget, bits 31:16 reserved
      - word 0 the budget in force. BUDGET_ERROR if the new budget is below the weight of an array
        that is started and not done (waiting, running, stopping or stopped), or below the weight in use
    * - SET_RANKS
@@ -1544,10 +1561,10 @@ the node controller accepting START to the array's DONE is 10N plus a fixed over
      - 1
    * - request register to read data (latency 1 or 2)
      - 2
-   * - compare (two stages) and done
-     - 3
+   * - compare (two stages), the fail capture's halt and done
+     - 4
    * - total
-     - 14
+     - 15
 
 A read's compare result leaves the wrapper 3 + L clocks after the read issues, where L is the array's
 read latency. In diagnosis mode its fail FIFO slots return to the sequencer's free count one clock

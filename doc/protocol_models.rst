@@ -42,29 +42,29 @@ Results of ``make -C model`` on one core (the verifiers run single-threaded):
      - time
      - result
    * - ring
-     - 4,179,591
-     - 23,246,452
-     - 279 s
-     - no error, all 12 cover points hit
+     - 4,853,896
+     - 27,336,976
+     - 212 s
+     - no error, all 14 cover points hit
    * - pipeline
      - 902,427
      - 4,285,015
-     - 116 s
+     - 60 s
      - no error, all 8 cover points hit
    * - ring, ``SCAN_TAIL_RETURN`` false
-     - 10,199
-     - 38,446
+     - 12,441
+     - 46,752
      - 1 s
      - capture strobe precedes a scan load (expected)
    * - ring, ``CAPTURE_TAG`` false
-     - 67,322
-     - 258,288
-     - 3 s
+     - 217,194
+     - 865,184
+     - 7 s
      - capture strobe precedes a scan load (expected)
    * - pipeline, ``RETRY_KEEPS_ACK`` false
      - 14,223
      - 62,069
-     - 2 s
+     - 1 s
      - fail record lost, duplicated or out of order (expected)
 
 The whole make run took 7 min 40 s from a clean build folder, compiles
@@ -110,11 +110,14 @@ Each port runs a fixed script, and the interleavings do the rest:
      - 2
      - SCAN_CAPTURE (root command)
    * - parallel
-     - 3, 4
-     - scan data packets of the next pattern, each ending in pass or aborted
+     - 3
+     - scan data packet of the next pattern, ending in pass or aborted
+   * - parallel
+     - 4
+     - SCAN_CAPTURE, parked at the injection while the root holds the first
    * - parallel
      - 5
-     - SCAN_CAPTURE
+     - scan data packet of the third pattern, ending in pass or aborted
 
 The model contains:
 
@@ -126,7 +129,9 @@ The model contains:
   table is full, its merge entry is written before the flit leaves, root
   commands go to the root controller, and a scan packet holds the arbiter
   from its head to its tail. A scan head may be injected while the root holds
-  SCAN_CAPTURE, and carries the number of captures the root has taken.
+  SCAN_CAPTURE, and carries the number of captures taken from the framers
+  ahead of it. The injection parks one SCAN_CAPTURE while the root holds
+  another, and the root takes the parked one when it is free.
 - Routers. The local copy and the forwarded copy of a flit proceed
   independently, and the flit leaves the buffer when both are done. Local
   delivery of a scan head waits while the node controller holds a scan-class
@@ -170,7 +175,7 @@ The model contains:
    * - merge table
      - 1 entry
    * - egress buffer, TAP and parallel port
-     - 1 and 2 responses
+     - 1 and 3 responses
 
 The model checks the following:
 
@@ -208,8 +213,9 @@ a scan packet injected while the capture waits for a tail, a slice of the
 next pattern staged behind a slice that waits to shift, a scan head held with
 both slots taken while a capture waits, a scan head held behind a scan command, a forwarded copy leaving before the
 local one, an aborted slice dropped while the slice ahead of it waits to
-shift, and another response reaching the merge unit between the parts of a
-multicast.
+shift, another response reaching the merge unit between the parts of a
+multicast, a scan load staged two captures ahead of its node, and a capture
+parked while the root holds another.
 
 The ring model leaves out the following:
 
@@ -223,9 +229,9 @@ The ring model leaves out the following:
   margin that keeps a capture count at most one ahead of a node's, from the
   strobe's arrival to the next capture's first packet, is therefore not
   checked, and the capture count is exact rather than modulo 4.
-- A third pattern. With two captures, a load can be at most one pattern
-  ahead, and a head held with both slots taken by the next pattern's slices
-  is not reached.
+- A fourth pattern. The injection parks one SCAN_CAPTURE while the root holds
+  another, so a staged slice waits for at most the next two strobes, and a
+  load three patterns ahead is not reached.
 - The framer's CRC, length and sequence checks and their error responses,
   except the response to an aborted scan packet.
 - Read-type commands, scan unload and the power sideband.

@@ -103,8 +103,8 @@ An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``t
 - The synthesis tool also estimates the layout (wire lengths, the clock tree and the buffers that layout
   adds) and synthesizes against that. It gives one slack for the whole build.
 
-We sign off the RTL on the unit table, because the estimate leaves under 30 ps of margin in both builds
-and cannot show which unit is short.
+We sign off the RTL on the unit table, because the estimate leaves little margin (10 ps in the large
+build and 49 ps in the small one) and cannot show which unit is short.
 
 RAM macros
 ----------
@@ -154,9 +154,10 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from ``make synth-large`` and ``make synth-small`` on the current RTL, with the
-macro mapping in the RAM wrappers. Slacks are in ps, from the unit table. The redundancy analysis has
-no instance name of its own in the table, so its endpoints are counted as glue.
+The figures below come from ``make synth-large`` and ``make synth-small`` with two threads on the
+current RTL, with the macro mapping in the RAM wrappers. Slacks are in ps, from the unit table. The
+redundancy analysis has no instance name of its own in the table, so its endpoints are counted as
+glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -167,80 +168,80 @@ no instance name of its own in the table, so its endpoints are counted as glue.
      - small slack
      - small failing / endpoints
    * - framer
-     - 86.4
-     - 0 / 5,711
-     - 52.5
+     - -29.1
+     - 7 / 5,711
+     - 6.6
      - 0 / 5,711
    * - inject
-     - 868.9
-     - 0 / 177
-     - 471.1
-     - 0 / 177
+     - 482.3
+     - 0 / 264
+     - 803.1
+     - 0 / 264
    * - merge
-     - 370.6
+     - 252.8
+     - 0 / 1,513
+     - 286.1
      - 0 / 1,511
-     - 249.5
-     - 0 / 1,509
    * - egress
-     - 180.9
+     - 240.0
      - 0 / 8,512
-     - 159.7
+     - 65.5
      - 0 / 8,512
    * - root_ctrl
-     - 405.9
-     - 0 / 815
-     - 830.9
-     - 0 / 705
+     - 591.9
+     - 0 / 816
+     - 689.6
+     - 0 / 706
    * - power_sched
-     - -20.8
-     - 2 / 990
-     - 606.0
-     - 0 / 296
+     - 475.1
+     - 0 / 2,782
+     - 916.2
+     - 0 / 360
    * - repair_ctrl
-     - 167.0
+     - 187.6
      - 0 / 4,229
-     - 306.2
+     - 210.7
      - 0 / 2,089
    * - tap
-     - 2,082.8
+     - 2,065.2
      - 0 / 171
-     - 2,088.8
+     - 2,082.0
      - 0 / 171
    * - tap_bridge
-     - 615.7
-     - 0 / 752
-     - 1,192.6
-     - 0 / 752
+     - 1,018.7
+     - 0 / 758
+     - 930.3
+     - 0 / 758
    * - ring_router
-     - 308.8
+     - 228.3
      - 0 / 31,083
-     - 386.1
+     - 208.1
      - 0 / 7,623
    * - node_ctrl
-     - 314.8
-     - 0 / 51,919
-     - 617.2
-     - 0 / 12,967
+     - 495.7
+     - 0 / 53,087
+     - 731.2
+     - 0 / 13,256
    * - fail_capture
-     - 17.8
-     - 0 / 59,360
-     - 241.1
-     - 0 / 9,664
+     - 132.0
+     - 0 / 70,912
+     - 561.6
+     - 0 / 11,452
    * - march_seq
-     - 391.6
-     - 0 / 14,160
-     - 576.8
-     - 0 / 3,508
+     - 206.7
+     - 0 / 14,224
+     - 618.3
+     - 0 / 3,524
    * - mem_wrap
-     - 107.9
-     - 0 / 93,648
-     - 707.9
+     - -43.2
+     - 316 / 93,648
+     - 678.9
      - 0 / 37,712
    * - glue
-     - -201.2
-     - 32 / 55,583
-     - 305.9
-     - 0 / 25,306
+     - 0.1
+     - 0 / 62,351
+     - 242.3
+     - 0 / 26,338
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
 
@@ -251,39 +252,39 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 1,358,767
-     - 488,473
+     - 1,417,396
+     - 495,695
    * - registers
-     - 295,671
-     - 115,752
+     - 317,111
+     - 119,037
    * - macros
      - 208
      - 8
    * - area (um²)
-     - 639,609
-     - 96,017
+     - 650,207
+     - 97,387
    * - of which macros (um²)
-     - 449,474
+     - 434,797
      - 26,831
    * - worst slack, unit table (ps)
-     - -201.2
-     - 52.5
+     - -43.2
+     - 6.6
    * - total negative slack, unit table (ps)
-     - -2,655.8
-     - 0
+     - -12,771.5
+     - 0.0
    * - worst slack, layout estimate (ps)
-     - -144
-     - 6
+     - 64
+     - 7
 
-The small build meets setup at 425 MHz. The large build misses it in the redundancy intake and the
-power scheduler.
+The small build meets setup in the unit table and the large build misses it in two units. The
+memory wrapper misses by 43.2 ps at 316 endpoints, on paths from the functional write inputs to the
+flops of the spare rows, and the TAP framer by 29.1 ps at 7 endpoints, from the inbound FIFO's read
+pointer to its CRC. Neither unit's path changed in the RTL since the last run, in which the wrapper
+had 138.0 ps and the framer 36.5 ps, though the FIFO's read side gained its clear logic. Synthesis's
+layout estimate meets the clock in both builds. The worst path of each unit is listed below for the
+large build.
 
-Worst paths
------------
-
-Each row is the worst path of a unit that misses setup, and the worst path of the small build.
-
-.. list-table:: Worst paths
+.. list-table:: Worst path per unit, large build
    :header-rows: 1
 
    * - unit
@@ -291,37 +292,105 @@ Each row is the worst path of a unit that misses setup, and the worst path of th
      - depth
      - start
      - end
-     - cause
-     - target
-   * - redundancy intake (glue)
-     - -201.2
-     - 50
-     - ``g_node[3].node.g_slice[2].wrapper.compare.cmp.spare_syndrome[139]``
-     - ``g_node[3].node.g_ra[2].intake.stage_spare[18]``
-     - the 146-bit syndrome of the 4,096 x 144 array is decoded into failing columns in one clock
-     - ``make synth-large``
+   * - framer
+     - -29.1
+     - 20
+     - ``tap_bridge.inbound_fifo.read_pointer[0]``
+     - ``tap_framer.crc[25]``
+   * - inject
+     - 482.3
+     - 21
+     - ``inject.a_flit[12]``
+     - ``inject.lock_port``
+   * - merge
+     - 252.8
+     - 26
+     - ``tap_framer.error_phase``
+     - ``merge.out_flit[29]``
+   * - egress
+     - 240.0
+     - 21
+     - ``tap_framer.error_phase``
+     - ``egress.g_port[1].buffer.storage[26][3]``
+   * - root_ctrl
+     - 591.9
+     - 25
+     - ``tap_framer.error_phase``
+     - ``root_ctrl.out_flit[30]``
    * - power_sched
-     - -20.8
-     - 43
-     - ``power_sched.slot_fits[0]``
-     - ``power_sched.grant_weight[2]``
-     - fit mask, 64-way rank tournament and the granted weight in one clock
-     - ``make synth-large``
-   * - framer (small)
-     - 52.5
-     - 15
-     - ``parallel_framer.header_word``
-     - ``parallel_framer.crc[17]``
-     - header decode ahead of the CRC-32 update
-     - ``make synth-small``
+     - 475.1
+     - 13
+     - ``root_ctrl.rank_write_index[3]``
+     - ``power_sched.g_beats[3].g_pair[39].lower_first``
+   * - repair_ctrl
+     - 187.6
+     - 21
+     - ``repair_ctrl.array_index[0]``
+     - ``repair_ctrl.signature[72]``
+   * - tap
+     - 2,065.2
+     - 5
+     - ``tap_bridge.outbound_fifo.storage[7][29]``
+     - ``tap.dr_shift[31]``
+   * - tap_bridge
+     - 1,018.7
+     - 14
+     - ``core_reset.chain[1]``
+     - ``tap_bridge.outbound_fifo.storage[2][0]``
+   * - ring_router
+     - 228.3
+     - 22
+     - ``g_node[5].node.router.cmd_buffer.forward_index[3]``
+     - ``g_node[5].node.router.forward_tails[4]``
+   * - node_ctrl
+     - 495.7
+     - 32
+     - ``g_node[12].node.ctrl.request_slots[0]``
+     - ``g_node[12].node.ctrl.verdict_length[6]``
+   * - fail_capture
+     - 132.0
+     - 18
+     - ``g_node[4].node.g_slice[1].wrapper.compare.cmp.valid``
+     - ``g_node[4].node.fail_capture.g_slot[1].slot.feedback.free_slots[3]``
+   * - march_seq
+     - 206.7
+     - 22
+     - ``g_node[6].node.g_slice[2].sequencer.step[0]``
+     - ``g_node[6].node.g_slice[2].sequencer.next_word[10]``
+   * - mem_wrap
+     - -43.2
+     - 10
+     - ``func_write[22]``
+     - ``g_node[5].node.g_slice[2].wrapper.g_single_port.spare_ram.g_flops.memory[0][0]``
+   * - glue
+     - 0.1
+     - 23
+     - ``g_node[2].node.g_ra[2].intake.stage_row[0]``
+     - ``g_node[2].node.g_ra[2].intake.summary[275]``
 
-Depth counts the cells after the launching register. The netlist before layout also has 7,869 nets
-over the library's slew limit and 188 over its capacitance limit in the large build (2,560 and 77 in the
+Four paths missed the clock in earlier runs and were fixed in the RTL. The redundancy intake of the
+144-bit array decoded its 146-bit syndrome in one clock (-201.2 ps) and now takes two. The power
+scheduler picked through a tree of rank comparisons behind the fit check (-20.8 ps) and now compares
+every pair of ranks a clock ahead. The merge table added a part's count as one 32-bit ripple chain
+behind the part index (-142.8 ps) and now adds it in two halves a clock ahead of the commit. The fail
+FIFO decoded its write enables from the compare's fail flag over nets of fan-out up to 139 (-188.4 ps)
+and now writes from a registered stage.
+
+A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
+changes, because the worst paths run through nets of high fan-out, which the unit table leaves
+unbuffered, or through adders and XOR trees that one run maps into slow chains. The framer moved from
+-70.7 to +36.5 ps between the last two large runs with no change of its own. A slack within about
+300 ps of zero is therefore not settled by one run. The memory wrapper moved from +138.0 to -43.2 ps
+between the last two large runs with no change of its own.
+
+Depth counts the cells after the launching register. The netlist before layout also has 8,325 nets
+over the library's slew limit and 242 over its capacitance limit in the large build (2,666 and 82 in the
 small build), all of them left to layout's buffering.
 
 Not yet run
 -----------
 
 - Hold, which synthesis does not time, and the fast corner. Both come with layout.
-- Layout, equivalence of the netlist with the RTL, and simulation of the netlist.
+- Layout and equivalence of the netlist with the RTL. The small build's netlist is simulated (see
+  the test plan), the large build's is not.
 - The macros at the slow corner, for which the PDK has no Liberty view.

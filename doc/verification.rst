@@ -48,7 +48,8 @@ fuse macro model can flip stored bits while the design runs, and a bound hook ca
 chain's return on chosen shifts. Every CRC in both directions is computed and checked with zlib. The RAM
 wrappers are replaced in the test file lists by DPI models (``dv/ram``) that call the C++ SRAM models,
 which inject stuck-at, transition, coupling, address-decoder, retention and read-disturb faults. Every
-test has a cycle watchdog and starts from a random initial state with assertions on.
+test has a cycle watchdog and starts from a random initial state with assertions on, and fails at the
+first assertion failure or ``$error`` of the design.
 
 Unit benches
 ------------
@@ -64,21 +65,27 @@ Only the hardest units have benches of their own.
    * - framer
      - ``test-framer``
      - every header, CRC, sequence, duplicate, address and idle check, every resynchronization path,
-       cut-through scan packets and their verdicts, and the frame-lock target on 100,000 corrupted
-       packets
+       cut-through scan packets and their verdicts, and the frame-lock target on 20,000 corrupted
+       packets per port in each build (100,000 in the large build through ``test-framer-long``)
    * - router
      - ``test-router``
      - a ring of four routers with random unicast, multicast and scan traffic, local stalls and
-       scan_hold, delivery exactly once and in order, response order per node, and one word per clock
+       scan_hold, delivery exactly once and in order, response order per node, one word per clock,
+       and scan tails that leave a node only after its node took them (``scan_tail``), also while the
+       scan unit stalls tails at random (``tail_stall``)
    * - slice
      - ``test-slice``
      - a march sequencer and memory wrapper across the parameter range, every address order, background
-       and operation type, read-during-write, pauses, stop and resume, repair, against a bench
-       reference
+       and operation type, read-during-write, pauses, stop and resume, a STOP during a pause with and
+       without a stop already pending, repair, functional access across a core reset with and
+       without repaired rows, and status sampled every clock around DONE with a fail on the final
+       read (``final_read_fail_status_every_clock``), against a bench reference
    * - tap
      - ``test-tap``
      - the TAP controller, IR, IDCODE, BYPASS, PACKET and STATUS, TAP and core resets, and the
-       asynchronous FIFO under a synchronizer model that resolves a late change at random (40 seeds)
+       asynchronous FIFO under a synchronizer model that resolves a late change at random (40 seeds),
+       a clear in each phase of either side's handshake with a fast and a slow peer (``phases``), and
+       the replayed counterexample of the clearing proof (``trace``)
    * - root
      - ``test-root``
      - the root controller, power scheduler and fences, and the injection arbiter against framer, root
@@ -86,9 +93,10 @@ Only the hardest units have benches of their own.
        capture ends on the packets ahead of it alone
    * - ra
      - ``test-ra``
-     - the redundancy intake and search of the small build's four slot shapes on 20,000 random
-       repairable fault maps and 2,000 unfiltered maps against the bench's own exhaustive solver, and
-       the repair-rate target
+     - the redundancy intake and search of the small build's four slot shapes on 4,000 random
+       repairable fault maps and 400 unfiltered maps (20,000 and 2,000 through ``test-ra-long``)
+       against the bench's own exhaustive solver, the
+       repair-rate target, and 8 batches that send RUN_RA in the clock of the last read
    * - repair
      - ``test-repair``
      - the chain driver, repair controller, SECDED and fuse port against a chain model with one register
@@ -203,15 +211,77 @@ covers, where it covers one.
    * - ``repair_rate_top``
      - large build, long list, 320 random repairable maps through analysis, repair and rerun, the rate
        against the solver printed against 99%. Fuses are left out, as they hold at most 15 arrays
+   * - ``scan_read_before_data``
+     - a one-shift compare packet right behind SCAN_READ on the last node, whose answer is held up by
+       echo responses from the nodes upstream. The read must not show that shift
+   * - ``scan_read_while_shifting``
+     - SCAN_READs behind compare-mode unload packets in which every step fails in a chain of its own,
+       with the parallel output ready 100%, 50% and 20% of clocks. Each answer must be one report that
+       the model held between the read's entry and the end of the scan data sent before it
+   * - ``scan_capture_busy_nodes``
+     - scan setups, loads and captures while every node controller has ECHOs, READ_STATUS, READ_FAIL
+       and multicast NOPs queued, marches run and fail FIFOs fill, with TAP commands during the
+       capture's wait (ring model case "capture after posted scan data")
+   * - ``scan_count_saturation``
+     - compare unloads that take the fail count and the first failing index to their 65,535 limit
+   * - ``stop_multicast_end``
+     - a multicast STOP meeting several nodes at the ends of their runs, some before and some after
+       their last operation issued, each node's answer, the merged response, stop points and states
+   * - ``stop_in_pause``
+     - STOPs decoded in the middle of a pause and in front of it: STOPPING while the pause runs, the
+       stop point, and whether the pause runs again after RESUME
+   * - ``reset_alone_first_cycle``
+     - trst_n, a TMS reset and rst_n each alone with traffic on both ports, parallel words back to
+       back through each TAP reset pulse, a parallel packet from the first clock after the release
+       and a TAP scan right after it
+   * - ``core_reset_framer_states``, ``tap_reset_framer_states``
+     - a core reset in each state of both framers, and a TAP reset by pin or TMS in each state of the
+       TAP framer, with both ports answering from sequence 0 after it
+   * - ``param_errors``
+     - every parameter and state refusal of the node and root commands that the framer lets through,
+       on both ports
+   * - ``tap_every_opcode``
+     - every node and root opcode accepted through the TAP, a TAP STOP on a stalled diagnosis run,
+       and scan data on the TAP refused by CRC, sequence, duplicate, address and idle limit
+   * - ``framer_gaps``
+     - command packets given up after the sync word and before the CRC word on both ports, a sync
+       word in the command word, and parallel scan data refused on its header
+   * - ``bp_data_remapped_row``
+     - a data breakpoint on a logical row that a spare row replaces hits on the spare row's data
+   * - ``functional_repaired``
+     - functional writes and reads through a spare row and a spare column, a read and a write in one
+       clock, and requests ignored while a test runs
+   * - ``chain_return_damaged``
+     - a capture and a load repeated after one damaged pass, and a load that fails both passes with
+       CHAIN_ERROR and leaves every register
+   * - ``merge_table_full``
+     - two RUN_RA multicasts hold every node while twelve multicasts follow, so the merge table fills
+       and later multicasts wait at the injection. Every answer is checked against the model, and no
+       multicast is answered before enough earlier ones have left the table (O1)
+   * - ``core_reset_check_states``
+     - a packet with a bad CRC and the core reset swept clock by clock over its check on both ports,
+       timed on the TAP from both Update-DR edges, so the reset meets each framer in its check clock
+       and holding its error response. Small build in CI, large build in the long list
+   * - ``tap_reset_reservation_wait``
+     - a TAP reset by trst_n or TMS while the TAP framer waits for a reservation that the queued
+       answers leave no room for. The partial packet and the queued answers are dropped, and the
+       parallel port goes on
 
 Formal proofs
 -------------
 
-``make formal`` runs the short list of SymbiYosys proofs in parallel (framer, fail slot, FIFOs, merge
-table, ring router credits and the power scheduler's grants) and is part of CI. ``make formal-long``
-runs the deeper and full proofs. The properties, depths, results and limits are in
-``doc/formal.rst``. Each property also exists as concurrent SVA in the bound checkers, which every
-simulation runs.
+``make formal`` runs the short list of 29 SymbiYosys proofs (framer and its CRC form, fail slot,
+FIFOs, the asynchronous FIFO's order and its clearing by a reset or flush of either side, merge table, ring router credits, response order,
+command path, scan tail order, command head stalls and response progress, and the power scheduler's
+grants, budget and wait bound) and is part of CI. ``make formal-long`` runs the deeper proofs. Under
+a fair link (a credit back at least every 2 clocks while downstream holds a word, node responses of
+at most 66 words) a passing response word leaves a ring router within N = 804 clocks of entering its
+buffer, proved for every reachable state. On the command channel only the head of each copy of the
+buffer is bounded (3 clocks forward, 6 clocks to the node, with the node also taking a word within
+2 clocks and holding scan_hold for at most 2), and no bound is proved for a word behind it. The properties,
+depths, results and limits are in ``doc/formal.rst``. Each property also exists as concurrent SVA in
+the bound checkers, which every simulation runs, except the CRC form equality, which is about two
+functions and not about the design.
 
 Mutants
 -------
@@ -220,17 +290,101 @@ The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults on lines dra
 ``scripts/mutants_draw.sh``, half in control logic, each with the old and new text and the test that
 must catch it. Rows were drawn in two sets, the second across the redundancy analysis, repair chain,
 fuse port, scan unit, ring router, wrapper and fail capture, and each set was committed before its
-first run. ``scripts/mutants_run.sh`` applies each row to a copy of the sources and runs its test. A
-build error is no kill, and neither is a wall-clock limit or a known failure. The top-level suite stops
-at its first failing test. Waivers are in ``dv/mutants/waivers.tsv`` with their reasons, and CI runs the
-rows listed in ``dv/mutants/ci_rows.txt``.
+first run. ``scripts/mutants_run.sh`` applies each row to a copy of the sources, which slang and the
+synthesis read must first elaborate for both builds. A copy that either refuses does not build, and a
+build error is no kill, nor is a wall-clock limit or a known failure. The top-level suite stops at its
+first failing test. A row whose test is ``eqy`` runs its proofs in ``dv/mutants/eqy`` (a SymbiYosys
+miter of the original against the mutant copy from reset, every output and register compared, closed
+by induction) and counts as proved equivalent only when every proof passes. CI runs every row, and no
+row is waived. Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is
+overwritten before anything reads it.
+
+Sign-off simulation
+-------------------
+
+These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
+team's simulator with every bound checker, passes the whole CI list of the small build
+(``make sim-checkers-ci``), and the large build's list passed once in the same way. The small build's
+synthesized netlist passes ``smoke`` and ``diag_full_rate`` in the harness with the PDK's cell models
+and behavioural macro models (``make gate-small``). Started from X in four-state simulation with both
+resets held and released, the netlist leaves reset with every control output known and finishes boot.
+At gate level the checkers and the DPI RAM models are absent, so fault-injection tests do not run
+there. The large build's netlist has not been simulated.
+
+Coverage
+--------
+
+Every test target takes ``COVERAGE=1``, which builds its benches with Verilator's line and
+cover-property coverage (``--coverage-line --coverage-user``) into ``build/coverage``, so the plain
+and the instrumented binaries never mix. The test lists and the pass and fail rules are those of
+``make test``, and every process writes its own data file (each top-level test writes one next to
+its log). ``make coverage-report`` merges the data per build with ``verilator_coverage``, writes the
+annotated sources and a per-file table of missed lines and branches under
+``build/coverage/report/<build>``, and fails if either build is under 90% of lines or of branches or
+a listed cover point is missed. ``make coverage`` runs both. CI runs ``make test COVERAGE=1`` in place
+of the plain test run, followed by ``make coverage-report``.
+
+A bench that runs one build counts toward that build. The slice bench runs the array shapes of both
+builds and the TAP crossing stress bench reads no build constant, so their data counts toward both.
+Only files under ``rtl/`` count, without ``rtl/sva/``. A point is a source location (file, line,
+column and kind) with its count summed over every instance and parameter set of the module, so code
+counts as run when any instance ran it. We count the points as follows:
+
+- A line point is every point of type ``line``, that is every statement block and every if, else
+  and case arm.
+- A branch point is each outcome of every if, including the missing else (type ``branch``), each
+  arm of a ``?:`` that Verilator instruments, and every case item, which Verilator records only as a
+  line point.
+
+Code that a build does not elaborate has no points in that build, and neither have continuous
+assignments. So ``tmb_spare_cam``, which is built of assignments alone, does not appear, and neither
+do the RAM wrappers under ``rtl/ram``, which every simulation replaces with the models in
+``dv/ram``. A function whose case arms each end in ``return`` has no counts on those arms in
+Verilator 5.052, so ``order_row`` in ``tmb_march_seq`` assigns one result and returns once.
+
+Exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason, and every coverage build
+reads that file. They cover only code that the design cannot reach, such as the default arm of a
+state machine whose unused encodings are never assigned. Gaps are closed with tests, never with an
+exclusion, and a cover point that no test hits yet is listed as a known miss. The entries go
+by line number, so each names the text of its first line, and the report fails when that line no
+longer holds it. Cover points are the labelled cover properties (``cp_*``) of the bound
+``rtl/sva/tmb_*_cover.sv`` modules, listed as ``module.label`` with their plan item in
+``dv/coverage/cover_points.txt``. A point that is not in the data fails the report. A point known to
+be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
+and the reason, and is then printed as a known miss.
+
+The figures below come from ``make test COVERAGE=1`` (5,217 checks passed and none failed, 151 of them in the
+top-level suite) and ``make coverage-report`` in one run of ``.ci/run`` on a clean clone. In that run
+one exclusion still named the sequencer's default arm by its old line number, so one other line was
+excluded in its place; the report was run again on the same data with the line corrected and the
+known misses below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - lines
+     - branches
+     - cover points hit
+     - known misses
+   * - large
+     - 98.61% (779 of 790)
+     - 97.25% (1,451 of 1,492)
+     - 228 of 234
+     - 6
+   * - small
+     - 98.86% (781 of 790)
+     - 97.65% (1,457 of 1,492)
+     - 232 of 234
+     - 2
+
+Three of the large build's known misses come from a test that runs on the large build only in the
+long list. The CI time is discussed in the known issues.
 
 Cover points
 ------------
 
-The points below are the plan. They are not yet written as cover properties or covergroups, and no
-coverage figure is measured.
-
+The plan asks for these cover points:
 
 - Every opcode accepted on each port, and every status code produced.
 - Every header check, every later check and every giving-up path in each framer state.
@@ -240,3 +394,81 @@ coverage figure is measured.
   production mode; FIFO full in each mode.
 - A spare row and a spare column in use, a breakpoint on a remapped row.
 - Each reset in each framer state, and an access in the first cycle after each reset.
+
+They are concurrent SVA ``cover property`` statements in cover modules bound to the RTL beside the
+checkers (``rtl/sva/tmb_*_cover.sv``). They sit in the same ``rtl/sva`` file lists, so every
+simulation with the checkers carries them and no synthesis list reads them. Where the plan says
+"every", the points come from generate loops indexed by the specification's own code (opcode, status
+code, array state, stop cause, address order, background, operation kind), so a point name such as
+``tmb_framer_cover.g_port[1].g_opcode[17].g_known.cp_accepted`` reads as START accepted on the TAP
+port. ``dv/coverage/cover_points.txt`` lists all 234 points with their plan item, and ``make
+coverage-report`` checks each of them.
+
+.. list-table:: Cover modules
+   :header-rows: 1
+
+   * - module
+     - bound to
+     - points
+     - plan items
+   * - ``tmb_framer_cover``
+     - ``tmb_framer``
+     - 143
+     - accepted opcodes per port, header checks and where hunting restarts, later checks of command
+       and scan packets, idle give-ups per state and class, cut-through tails, core and TAP port
+       resets in each framer state, the first word after each reset
+   * - ``tmb_egress_cover``
+     - ``tmb_egress``
+     - 14
+     - every status code in a response, from any source
+   * - ``tmb_merge_cover``
+     - ``tmb_merge``
+     - 5
+     - multicasts of one, several and all nodes, the full table, a multicast held by it
+   * - ``tmb_march_seq_cover``
+     - ``tmb_march_seq``
+     - 45
+     - array states, the 11 transitions, stop causes when stopped and past the end, orders,
+       backgrounds, operation kind and polarity, raw and repaired view, the raw-view spare pair,
+       diagnosis and production mode, issue held for fail FIFO slots
+   * - ``tmb_fail_capture_cover``
+     - ``tmb_fail_slot``
+     - 4
+     - a full fail FIFO in each mode, records dropped in production mode, two records in one clock
+   * - ``tmb_mem_wrap_cover``
+     - ``tmb_mem_wrap``
+     - 16
+     - each spare row and spare column in use by repaired-view test and functional reads and writes
+   * - ``tmb_node_cover``
+     - ``tmb_node``
+     - 2
+     - an address breakpoint and a data breakpoint on a row that a spare row replaces
+   * - ``tmb_tap_bridge_cover``
+     - ``tmb_tap_bridge``
+     - 2
+     - the first PACKET word written after a TAP reset and after a core reset
+   * - ``tmb_top_cover``
+     - ``tmb_top``
+     - 3
+     - a parallel-port word in the first clock after boot, in the TAP reset clock and the clock after
+
+Points that cannot occur are not generated: scan data accepted on the TAP port, read-during-write on
+a single-port array, a cut-through tail on the TAP port, a STOP command as the cause of a DONE array,
+and a port reset of the parallel framer, which has none. Reset points skip the power-up reset, whose
+framer state is of random origin.
+
+Verilator merges every point of one source line unless its data is written per instance, so a
+generate family would read as one point. ``COVERAGE=1`` therefore builds with
+``--coverage-per-instance``, and the harness and the framer bench ask for per-instance data when they
+write it. A point counts as hit when any instance hits it, summed over both builds' data where a
+bench serves both.
+
+Measured
+~~~~~~~~
+
+The report of the run above counts 228 of the 234 points hit in the large build and 232 in the
+small build. Every point missed in a build is listed with its reason in
+``dv/coverage/known_misses.txt``. NOT_SUPPORTED is never produced, because every opcode that the
+framer accepts has an arm at the node and at the root, and no CI test puts a core reset in the TAP
+framer's reservation wait.
+

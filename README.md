@@ -54,8 +54,8 @@ The register header for software is [include/tmb_regs.h](include/tmb_regs.h).
 - A repair chain through every wrapper, registered at every node, loaded twice with a CRC check and read
   back after update, and a fuse controller with a compressed signature, (39,32) SECDED, two copies, program, verify and boot.
 - Scan delivery to 8 chains per node at a quarter of the core clock, with a staged double buffer, one
-  capture strobe for the whole block, loads of the next pattern staged while a capture waits, and MISR
-  or compare unload.
+  capture strobe for the whole block, loads of the next two patterns staged while captures wait, and
+  MISR or compare unload.
 
 The known issues, including the top-level tests that fail today, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -63,31 +63,45 @@ The known issues, including the top-level tests that fail today, are listed in
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on both builds
-make elab     # synthesis read of both builds: no latch, loop, undriven or multiply driven net
-make test     # unit benches, reference-model checks and the top-level suite
-make formal   # the short list of formal proofs
-make mutants  # the mutant table, each row against its test
-make model    # protocol models (outside CI)
+make lint      # Verilator -Wall and slang on both builds
+make elab      # synthesis read of both builds: no latch, loop, undriven or multiply driven net
+make test      # unit benches, reference-model checks and the top-level suite
+make coverage  # the same tests on coverage builds, then line, branch and cover-point figures per build
+make formal    # the short list of formal proofs
+make mutants   # every row of the mutant table against its test or its equivalence proof
+make model     # protocol models (outside CI)
 make test-top-long  # long top-level runs that measure the targets (outside CI)
+make test-framer-long  # frame lock on 100,000 corrupted packets per port (outside CI)
+make test-ra-long      # repair rate on 20,000 fault maps (outside CI)
 make formal-long    # deeper and full proofs (outside CI)
-make synth    # synthesis and timing of both builds (outside CI)
+make synth     # synthesis and timing of both builds (outside CI)
+make sim-checkers-ci  # the top-level CI list of the small build in the team's simulator (outside CI)
+make gate-small       # the small build's netlist under one test and from X through reset (outside CI)
 ```
 
-The test command is `make test`. CI runs `.ci/run`, which installs what the checks need and runs lint,
-elab, test, formal and the mutant rows listed in `dv/mutants/ci_rows.txt`. The team's synthesis, layout,
-simulation and equivalence tools are reached through [tools/](tools/README.rst).
+The test command is `.ci/run`, which installs what the checks need and runs lint, elab,
+`make test COVERAGE=1` with `make coverage-report`, formal and every mutant row. `make test` alone runs
+the same tests on plain builds. With 8 cores or more, lint, elab and the proofs run on one core beside
+the tests, and the coverage report runs beside the mutants. In CI the frame-lock check runs on 20,000
+packets per port and the repair-rate check on 4,000 maps; the figures below come from the long targets. The team's synthesis, layout, simulation and equivalence tools are
+reached through [tools/](tools/README.rst), which also describes the simulator and gate-level runs.
 
 ## Measured results
 
 | result | target | measured | make target |
 |---|---|---|---|
-| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+28 (raw view, diagnosis) and 10N+29 (repaired view, production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
-| frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer` |
-| repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra` |
+| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+29 in both the raw view (diagnosis) and the repaired view (production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
+| frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer-long` |
+| repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra-long` |
 | repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (320 of 320 repairable maps) | `make test-top-long` (`repair_rate_top`) |
-| scan load with MISR unload, large build | 95% of the payload bits | 97.11% with 512-bit chains; 64-bit chains missed at 90.90% (listed). The scan unit's own bench gives 98.46% (`make test-scan`) | `make test-top-long` (`scan_efficiency`) |
+| scan load with MISR unload, large build | 95% of the payload bits | 97.11% with 512-bit chains; 64-bit chains missed at 94.99% (listed), limited by the framer's three clocks per packet. The scan unit's own bench gives 98.46% (`make test-scan`) | `make test-top-long` (`scan_efficiency`) |
 | full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.7% at 4096 | `make test-top-long` (`full_run_bound`) |
-| setup at the slow corner, 2,353 ps | no negative slack | small build met (+52.5 ps); large build missed by 201.2 ps in the redundancy intake and 20.8 ps in the power scheduler, see doc/timing.rst | `make synth-large`, `make synth-small` |
+| setup at the slow corner, 2,353 ps | no negative slack | small build met by 6.6 ps in the unit table (layout estimate +7 ps); large build missed by 43.2 ps in the memory wrapper and 29.1 ps in the TAP framer (listed), layout estimate +64 ps, see doc/timing.rst | `make synth-large`, `make synth-small` |
+| line and branch coverage of the RTL over the benches and the top-level CI list | 90% of lines and of branches in each build | large 98.61% of lines and 97.25% of branches, small 98.86% and 97.65%; cover points 228 and 232 of 234, the rest listed | `make coverage` |
+
+The top-level repair rate, scan efficiency and full-run figures were measured on the current RTL by
+running those entries of the long list on the large build with a wall-clock limit of 3,600 s. The
+rest of the long list last ran before the latest changes to the scan unit, the asynchronous FIFO and
+the merge table.
 
 The known issues are in [doc/known_issues.rst](doc/known_issues.rst).
