@@ -3,24 +3,48 @@ interface tmb_cmp_if;
   import tmb_pkg::*;
 
   logic                     valid;
-  logic [ELEMENT_BITS-1:0]  element;
+  logic [ ELEMENT_BITS-1:0] element;
   logic [OP_INDEX_BITS-1:0] op;
-  logic [ROW_BITS-1:0]      row;          // logical row
-  logic                     spare_hit;    // repaired view, a spare row served the read
+  logic [     ROW_BITS-1:0] row;  // logical row
+  logic                     spare_hit;  // repaired view, a spare row served the read
   logic                     last;
-  logic [BREAKPOINTS-1:0]   bp_pending;
+  logic [  BREAKPOINTS-1:0] bp_pending;
 
   logic                     main_fail;
   logic [MAX_PHYS_BITS-1:0] main_syndrome;
   logic                     spare_valid;  // raw view, spare row tested with main rows 0 and 1
   logic                     spare_fail;
   logic [MAX_PHYS_BITS-1:0] spare_syndrome;
-  logic [MAX_DATA_BITS-1:0] read_data;    // logical data bits, for data breakpoints
+  logic [MAX_DATA_BITS-1:0] read_data;  // logical data bits, for data breakpoints
 
-  modport wrap(output valid, output element, output op, output row, output spare_hit, output last,
-               output bp_pending, output main_fail, output main_syndrome, output spare_valid,
-               output spare_fail, output spare_syndrome, output read_data);
-  modport capture(input valid, input element, input op, input row, input spare_hit, input last,
-                  input bp_pending, input main_fail, input main_syndrome, input spare_valid,
-                  input spare_fail, input spare_syndrome, input read_data);
+  modport wrap(
+      output valid,
+      output element,
+      output op,
+      output row,
+      output spare_hit,
+      output last,
+      output bp_pending,
+      output main_fail,
+      output main_syndrome,
+      output spare_valid,
+      output spare_fail,
+      output spare_syndrome,
+      output read_data
+  );
+  modport capture(
+      input valid,
+      input element,
+      input op,
+      input row,
+      input spare_hit,
+      input last,
+      input bp_pending,
+      input main_fail,
+      input main_syndrome,
+      input spare_valid,
+      input spare_fail,
+      input spare_syndrome,
+      input read_data
+  );
 endinterface

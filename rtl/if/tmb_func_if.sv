@@ -11,8 +11,22 @@ interface tmb_func_if #(
   logic [DATA_BITS-1:0] write_data;
   logic                 test_active;
 
-  modport tile(output read, output read_addr, input read_data, output write, output write_addr,
-               output write_data, input test_active);
-  modport array(input read, input read_addr, output read_data, input write, input write_addr,
-                input write_data, output test_active);
+  modport tile(
+      output read,
+      output read_addr,
+      input read_data,
+      output write,
+      output write_addr,
+      output write_data,
+      input test_active
+  );
+  modport array(
+      input read,
+      input read_addr,
+      output read_data,
+      input write,
+      input write_addr,
+      input write_data,
+      output test_active
+  );
 endinterface

@@ -47,38 +47,38 @@ package tmb_pkg;
 
   // OPCODES
   typedef enum logic [OPCODE_BITS-1:0] {
-    OP_NOP          = 8'h01,
-    OP_ECHO         = 8'h02,
-    OP_CONFIG_ALG   = 8'h10,
-    OP_START        = 8'h11,
-    OP_STOP         = 8'h12,
-    OP_RESUME       = 8'h13,
-    OP_SET_BP       = 8'h14,
-    OP_CLEAR_BP     = 8'h15,
-    OP_READ_STATUS  = 8'h16,
-    OP_READ_FAIL    = 8'h17,
-    OP_CLEAR_STATUS = 8'h18,
-    OP_RUN_RA       = 8'h20,
-    OP_READ_RA      = 8'h21,
-    OP_APPLY_RA     = 8'h22,
-    OP_READ_REPAIR  = 8'h23,
-    OP_WRITE_REPAIR = 8'h24,
-    OP_SCAN_CONFIG  = 8'h30,
-    OP_SCAN_DATA    = 8'h31,
-    OP_SCAN_READ    = 8'h32,
-    OP_ROOT_STATUS  = 8'h40,
+    OP_NOP           = 8'h01,
+    OP_ECHO          = 8'h02,
+    OP_CONFIG_ALG    = 8'h10,
+    OP_START         = 8'h11,
+    OP_STOP          = 8'h12,
+    OP_RESUME        = 8'h13,
+    OP_SET_BP        = 8'h14,
+    OP_CLEAR_BP      = 8'h15,
+    OP_READ_STATUS   = 8'h16,
+    OP_READ_FAIL     = 8'h17,
+    OP_CLEAR_STATUS  = 8'h18,
+    OP_RUN_RA        = 8'h20,
+    OP_READ_RA       = 8'h21,
+    OP_APPLY_RA      = 8'h22,
+    OP_READ_REPAIR   = 8'h23,
+    OP_WRITE_REPAIR  = 8'h24,
+    OP_SCAN_CONFIG   = 8'h30,
+    OP_SCAN_DATA     = 8'h31,
+    OP_SCAN_READ     = 8'h32,
+    OP_ROOT_STATUS   = 8'h40,
     OP_READ_COUNTERS = 8'h41,
-    OP_SET_IDLE     = 8'h42,
-    OP_SET_BUDGET   = 8'h43,
-    OP_SET_RANKS    = 8'h44,
-    OP_READ_POWER   = 8'h45,
-    OP_SCAN_CAPTURE = 8'h48,
-    OP_CHAIN_LOAD   = 8'h50,
+    OP_SET_IDLE      = 8'h42,
+    OP_SET_BUDGET    = 8'h43,
+    OP_SET_RANKS     = 8'h44,
+    OP_READ_POWER    = 8'h45,
+    OP_SCAN_CAPTURE  = 8'h48,
+    OP_CHAIN_LOAD    = 8'h50,
     OP_CHAIN_CAPTURE = 8'h51,
-    OP_FUSE_PROGRAM = 8'h52,
-    OP_FUSE_VERIFY  = 8'h53,
-    OP_FUSE_BOOT    = 8'h54,
-    OP_FUSE_READ    = 8'h55
+    OP_FUSE_PROGRAM  = 8'h52,
+    OP_FUSE_VERIFY   = 8'h53,
+    OP_FUSE_BOOT     = 8'h54,
+    OP_FUSE_READ     = 8'h55
   } opcode_e;
 
   // STATUS CODES
@@ -108,13 +108,13 @@ package tmb_pkg;
 
   typedef struct packed {
     logic       known;
-    logic       root;            // addressed to the root controller
-    logic       multicast_ok;    // broadcast flag allowed
-    logic       scan_class;      // holds local scan delivery while unfinished
-    logic       scan_data;       // cut-through, parallel port only, posted
+    logic       root;          // addressed to the root controller
+    logic       multicast_ok;  // broadcast flag allowed
+    logic       scan_class;    // holds local scan delivery while unfinished
+    logic       scan_data;     // cut-through, parallel port only, posted
     slot_rule_e slot_rule;
-    len_t       max_payload;     // request payload limit in words
-    len_t       max_response;    // largest response payload in words
+    len_t       max_payload;   // request payload limit in words
+    len_t       max_response;  // largest response payload in words
   } opcode_info_t;
 
   // Opcode properties table
@@ -295,7 +295,7 @@ package tmb_pkg;
   typedef enum logic [1:0] {
     OP_KIND_READ  = 2'd0,
     OP_KIND_WRITE = 2'd1,
-    OP_KIND_RDW   = 2'd2  // write on the write port, read the old value on the read port
+    OP_KIND_RDW   = 2'd2   // write on the write port, read the old value on the read port
   } op_kind_e;
 
   typedef struct packed {
@@ -320,18 +320,18 @@ package tmb_pkg;
   } march_element_t;
 
   typedef struct packed {
-    logic [15:0]            reserved_high;
-    logic [3:0]             stride_log2;
-    logic [6:0]             reserved_low;
-    logic [4:0]             element_count;
+    logic [15:0] reserved_high;
+    logic [3:0]  stride_log2;
+    logic [6:0]  reserved_low;
+    logic [4:0]  element_count;
   } alg_header_t;
 
   typedef enum logic [2:0] {
-    BG_SOLID        = 3'd0,
-    BG_CHECKERBOARD = 3'd1,
-    BG_ROW_STRIPE   = 3'd2,
+    BG_SOLID         = 3'd0,
+    BG_CHECKERBOARD  = 3'd1,
+    BG_ROW_STRIPE    = 3'd2,
     BG_COLUMN_STRIPE = 3'd3,
-    BG_WORD         = 3'd4
+    BG_WORD          = 3'd4
   } background_e;
 
   // START payload word 0 (word 1 is the programmed background word)
@@ -354,11 +354,11 @@ package tmb_pkg;
   } array_state_e;
 
   typedef enum logic [2:0] {
-    STOP_NONE       = 3'd0,
-    STOP_FAIL       = 3'd1,
+    STOP_NONE        = 3'd0,
+    STOP_FAIL        = 3'd1,
     STOP_BREAKPOINT0 = 3'd2,
     STOP_BREAKPOINT1 = 3'd3,
-    STOP_COMMAND    = 3'd4
+    STOP_COMMAND     = 3'd4
   } stop_cause_e;
 
   // BREAKPOINTS

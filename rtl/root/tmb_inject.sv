@@ -332,7 +332,7 @@ module tmb_inject
   assign park_handover = park_send && root_ready && park_flit[park_read_index].first;
 
   assign root_command.valid = park_send || b_root_valid;
-  assign root_command.flit  = park_send ? park_flit[park_read_index] : b_flit;
+  assign root_command.flit = park_send ? park_flit[park_read_index] : b_flit;
 
   // ROOT FENCE
   // Ring injection stays closed from a root command's first flit until the controller has
@@ -365,7 +365,7 @@ module tmb_inject
   epoch_t capture_epoch;
 
   assign capture_handover = b_to_root && b_flit.first && class_capture;
-  assign capture_parked = b_to_park && b_flit.first;
+  assign capture_parked   = b_to_park && b_flit.first;
 
   always_ff @(posedge clk) begin
     if (rst) begin

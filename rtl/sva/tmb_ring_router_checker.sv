@@ -133,9 +133,9 @@ module tmb_ring_router_checker
                                                                         ~((2 << NODE_ID) - 1));
   localparam int DELIVERY_WORDS = 2 * CMD_BUFFER_WORDS;
 
-  flit_t    forward_model[DELIVERY_WORDS];
-  flit_t    local_model  [DELIVERY_WORDS];
-  logic     local_model_scan[DELIVERY_WORDS];
+  flit_t    forward_model     [DELIVERY_WORDS];
+  flit_t    local_model       [DELIVERY_WORDS];
+  logic     local_model_scan  [DELIVERY_WORDS];
   int       forward_head;
   int       forward_count;
   int       local_head;
@@ -173,14 +173,14 @@ module tmb_ring_router_checker
 
   always_comb begin
     forward_pushes = 0;
-    local_pushes = 0;
+    local_pushes   = 0;
     if (cmd_in_valid && !cmd_in_flit.first) begin
       if (command_next) begin
         forward_pushes = route_to_forward ? 2 : 0;
-        local_pushes = route_to_local ? 2 : 0;
+        local_pushes   = route_to_local ? 2 : 0;
       end else begin
         forward_pushes = packet_to_forward ? 1 : 0;
-        local_pushes = packet_to_local ? 1 : 0;
+        local_pushes   = packet_to_local ? 1 : 0;
       end
     end
   end
@@ -205,7 +205,7 @@ module tmb_ring_router_checker
           packet_to_forward <= route_to_forward;
           packet_scan <= in_scan;
           if (route_to_forward) begin
-            forward_model[(forward_head+forward_count)%DELIVERY_WORDS] <= route_held;
+            forward_model[(forward_head+forward_count)%DELIVERY_WORDS]   <= route_held;
             forward_model[(forward_head+forward_count+1)%DELIVERY_WORDS] <= cmd_in_flit;
           end
           if (route_to_local) begin
@@ -231,7 +231,7 @@ module tmb_ring_router_checker
         local_head <= (local_head + 1) % DELIVERY_WORDS;
       end
       forward_count <= forward_count + forward_pushes - int'(cmd_out_valid);
-      local_count <= local_count + local_pushes - int'(local_cmd_fire || local_scan_fire);
+      local_count   <= local_count + local_pushes - int'(local_cmd_fire || local_scan_fire);
     end
   end
 
@@ -246,7 +246,10 @@ module tmb_ring_router_checker
   assert property (@(posedge clk) disable iff (rst)
       local_cmd_fire || local_scan_fire |-> local_count != 0 &&
       local_out_flit == local_model[local_head] && local_scan_fire == local_model_scan[local_head])
-  else $error("tmb_ring_router: command word delivered to the node lost, repeated, reordered, changed or on the wrong stream");
+  else
+    $error(
+        "tmb_ring_router: command word delivered to the node lost, repeated, reordered, changed or on the wrong stream"
+    );
 
   assert property (@(posedge clk) disable iff (rst) !(local_cmd_fire && local_scan_fire))
   else $error("tmb_ring_router: command and scan words delivered together");
@@ -263,7 +266,7 @@ module tmb_ring_router_checker
 
   longint cycle;
   longint unfair_cycle;  // last clock in which the link was not fair
-  longint pass_arrival[PASS_WORDS];
+  longint pass_arrival                                               [PASS_WORDS];
   int     rsp_quiet;
   int     local_words;
   logic   unfair_now;
@@ -295,7 +298,10 @@ module tmb_ring_router_checker
   assert property (@(posedge clk) disable iff (rst)
       pass_count != 0 && !pass_sent && pass_arrival[pass_head] > unfair_cycle |->
       cycle - pass_arrival[pass_head] <= longint'(HOLD_BOUND))
-  else $error("tmb_ring_router: passing response word held %0d clocks", cycle - pass_arrival[pass_head]);
+  else
+    $error(
+        "tmb_ring_router: passing response word held %0d clocks", cycle - pass_arrival[pass_head]
+    );
 
   // HEAD STALLS
   // On a fair link and node the forward head waits at most NODE_WAIT + 1 clocks and the local
@@ -338,14 +344,14 @@ module tmb_ring_router_checker
       local_blocked_q <= 1'b0;
     end else begin
       cmd_quiet <= (cmd_tx_held != 0 && !cmd_out_credit) ? cmd_quiet + 1 : 0;
-      cmd_wait <= (local_cmd_valid && !local_cmd_ready) ? cmd_wait + 1 : 0;
+      cmd_wait  <= (local_cmd_valid && !local_cmd_ready) ? cmd_wait + 1 : 0;
       scan_wait <= (local_scan_valid && !local_scan_ready) ? scan_wait + 1 : 0;
       hold_high <= scan_hold ? hold_high + 1 : 0;
       if (node_unfair) begin
         node_unfair_cycle <= cycle;
       end
       forward_blocked_q <= forward_blocked;
-      local_blocked_q <= local_blocked;
+      local_blocked_q   <= local_blocked;
       if (forward_blocked && !forward_blocked_q) begin
         forward_stall_start <= cycle;
       end
@@ -358,14 +364,20 @@ module tmb_ring_router_checker
   assert property (@(posedge clk) disable iff (rst)
       forward_blocked && forward_blocked_q && forward_stall_start > node_unfair_cycle + SETTLE |->
       cycle - forward_stall_start < longint'(FORWARD_STALL))
-  else $error("tmb_ring_router: forward head stalled %0d clocks on a fair link",
-              cycle - forward_stall_start + 1);
+  else
+    $error(
+        "tmb_ring_router: forward head stalled %0d clocks on a fair link",
+        cycle - forward_stall_start + 1
+    );
 
   assert property (@(posedge clk) disable iff (rst)
       local_blocked && local_blocked_q && local_stall_start > node_unfair_cycle + SETTLE |->
       cycle - local_stall_start < longint'(LOCAL_STALL))
-  else $error("tmb_ring_router: local head stalled %0d clocks on a fair node",
-              cycle - local_stall_start + 1);
+  else
+    $error(
+        "tmb_ring_router: local head stalled %0d clocks on a fair node",
+        cycle - local_stall_start + 1
+    );
 
   // PACKET FRAMING
   // Index 0 to 2 are inputs, 3 to 6 outputs.

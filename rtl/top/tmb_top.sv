@@ -132,7 +132,7 @@ module tmb_top
   assign parallel_responses.ready = port_out_ready;
 
   // FRAMERS
-  idle_config_t [1:0] idle_config;
+  idle_config_t   [1:0] idle_config;
   port_counters_t [1:0] port_counters;
 
   tmb_stream_if parallel_packets ();
@@ -177,16 +177,16 @@ module tmb_top
   tmb_ring_if ring_command[NODES+1] ();
   tmb_ring_if ring_response[NODES+1] ();
 
-  logic                              root_busy;
-  logic                              alloc_valid;
-  logic                              alloc_ready;
-  port_e                             alloc_port;
-  epoch_t                            alloc_epoch;
-  seq_t                              alloc_seq;
-  logic [NODE_MASK_BITS-1:0]         alloc_mask;
-  logic                              ring_answered;
-  logic [1:0][EPOCH_BITS-1:0]        port_epoch;
-  logic                              scan_quiet;
+  logic                                        root_busy;
+  logic                                        alloc_valid;
+  logic                                        alloc_ready;
+  port_e                                       alloc_port;
+  epoch_t                                      alloc_epoch;
+  seq_t                                        alloc_seq;
+  logic   [NODE_MASK_BITS-1:0]                 alloc_mask;
+  logic                                        ring_answered;
+  logic   [               1:0][EPOCH_BITS-1:0] port_epoch;
+  logic                                        scan_quiet;
 
   tmb_inject inject (
       .clk            (clk),
@@ -239,7 +239,7 @@ module tmb_top
 
   // The response channel starts empty at the first node
   assign ring_response[0].valid = 1'b0;
-  assign ring_response[0].flit = '0;
+  assign ring_response[0].flit  = '0;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     tmb_node #(
