@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan followed. Every case below was found to hold for the plan
 as first written, and the plan was fixed. The table names the test or run that exercises each case and
-whether it runs today. Tests are top-level tests of ``make test`` unless a bench is named.
+whether it runs today. Tests are top-level tests of ``make test`` unless a bench, a proof or the long
+list (``make test-top-long``) is named.
 
 First review
 ------------
@@ -29,22 +30,24 @@ First review
      - A fuse program overtakes an earlier repair-register write from the same port.
      - serious
      - Root commands are fences for the whole block.
-     - ``fuse_behind_repair_write``; repair controller bench (``test-repair``)
+     - ``fuse_behind_repair_write``; repair controller bench (``test-repair``), which checks that
+       FUSE_PROGRAM programs the registers active when it runs but not the fence itself
    * - O3
      - Scan payload reaches the scan unit while the capture command waits in the node's queue.
      - serious
      - No local scan delivery while the node controller holds an unfinished scan-class command.
-     - ``scan_overlap``, ``scan_capture_after_load``; router bench ``scan_hold`` case; scan bench
+     - ``scan_overlap``, ``scan_capture_after_load``; router bench ``scan_hold`` case
    * - O4
      - Capture pulses reach the first and last node about 90 clocks apart.
      - serious
      - Capture is a root fence with one strobe on the fixed-latency sideband.
-     - every top-level scan test checks that all nodes pulse on one clock; scan bench
+     - every top-level scan test checks that all nodes pulse on one clock. The scan bench has a single
+       node and does not check this
    * - O5
      - The TAP's accepted flag arrives one scan late, so a word is lost.
      - serious
      - Capture-DR reserves a slot and captures a ready bit.
-     - ``tap_full_fifo``
+     - ``tap_full_fifo``, driven by the harness's own TAP driver and not by OpenOCD
    * - O6
      - A shared fail FIFO cannot give four arrays a slot every clock.
      - minor
@@ -111,12 +114,12 @@ First review
        run.
      - minor
      - A stop in a pause acts at its end. The invariant holds for stops shorter than the retention time.
-     - ``stop_resume_stream``
+     - ``stop_resume_stream``; ``stop_in_pause``
    * - B1
      - The raw view sweeps 4,098 rows and misses 10N+32.
      - serious
      - Spare rows are tested in the cycles of main rows 0 and 1. Grants use the sideband.
-     - ``march_c_budget``
+     - ``march_c_budget`` (large build)
    * - B2
      - Four arrays in diagnosis mode need more slots than a shared FIFO has.
      - serious
@@ -131,18 +134,19 @@ First review
      - Greedy longest-first misses 110% where a better packing exists.
      - serious
      - Programmable ranks from the model's packing.
-     - ``full_run_bound``
+     - ``full_run_bound`` (long list, large build)
    * - B5
      - Fit check, pick and subtract do not fit one clock, and a naive pipeline overspends.
      - serious
      - A grant every two clocks against the budget net of the grant in flight.
-     - power scheduler assertion; ``power_budget``; synthesis timing
+     - power scheduler checker; proof ``power_sched:budget`` on an 8-array proof build (the 16-array
+       induction does not finish); ``power_budget``; synthesis timing of the scheduler in both builds
    * - B6
      - Compare-mode unload uses about half the bus.
      - minor
      - The 95% target is for MISR unload. The compare-mode figure is documented.
-     - ``scan_efficiency`` (MISR, 97.11% with 512-bit chains, 90.90% with 64-bit chains, listed);
-       compare mode not measured
+     - ``scan_efficiency`` (long list, MISR unload) does not pass: its 64-bit chain set misses the
+       target and is listed as failing, and its 512-bit set meets it. Compare mode is not measured
 
 Second review
 -------------
@@ -162,22 +166,23 @@ Second review
      - serious
      - A spare column failing on a main row stays usable if that row is replaced by a spare row, and
        likewise for spare rows failing in a column.
-     - redundancy analysis bench (``test-ra``), the reference solver's self-check of this case and
-       ``spare_row_faulty``
+     - redundancy analysis bench (``test-ra``), the reference model's self-check of this case
+       (``test-model``) and ``spare_row_faulty``
    * - R2
      - SCAN_CAPTURE passes its fence before a posted scan packet reaches a far node.
      - serious
      - Scan packets travel the whole ring. Capture waits until every injected scan tail has returned
        before it tests the idle flags.
      - ring protocol model; scan packets return to the root (router bench); root bench waits for
-       quiet and idle; router holds a scan tail until its node has taken it;
+       quiet and idle; router bench ``scan_tail`` and ``tail_stall`` cases (a tail waits until its
+       node has taken it);
        ``scan_capture_after_load``
    * - R3
      - The chain CRC checks the first pass but the second pass is applied.
      - serious
      - After update a capture pass reads the active registers back and checks their CRC.
      - repair controller bench: a chain bit damaged in the second pass is caught by the capture check;
-       ``fuse_flipped_bit`` damages the chain's return at boot
+       ``fuse_flipped_bit`` damages the chain's return at boot; ``chain_return_damaged``
    * - R4
      - CONFIG_ALG is accepted while a started array waits for power, so it runs another algorithm.
      - serious
@@ -189,7 +194,7 @@ Second review
      - Scan packets after SCAN_CAPTURE pass the waiting capture, carry a capture count and are staged
        until the strobe. The capture waits only for the scan packets ahead of it.
      - ring protocol model (``CAPTURE_TAG``); scan bench ``staging``; injection bench;
-       ``scan_overlap``; ``scan_efficiency`` (64-bit chains miss 95%, listed)
+       ``scan_overlap``; ``scan_efficiency`` (long list), which does not pass with 64-bit chains (listed)
    * - R6
      - After a reset, sequence 255 is answered as a duplicate of a packet that never ran.
      - serious
