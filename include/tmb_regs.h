@@ -49,6 +49,12 @@ static inline uint32_t tmb_command(uint32_t opcode, uint32_t length, uint32_t se
          ((seq & TMB_CMD_SEQ_MASK) << TMB_CMD_SEQ_SHIFT);
 }
 
+/* Node response flag word and merged response word 0 */
+#define TMB_FLAGS_ACTED_MASK 0xFu
+#define TMB_FLAGS_REFUSED_SHIFT 4
+#define TMB_MERGED_RESPONDERS_MASK 0xFFFFu
+#define TMB_MERGED_ERRORS_SHIFT 16
+
 /* OPCODES */
 enum tmb_opcode {
   TMB_OP_NOP = 0x01,
@@ -169,6 +175,24 @@ enum tmb_background {
 #define TMB_BP_VECTOR_FORM (1u << 4)
 #define TMB_BP_DATA_COMPARE (1u << 5)
 #define TMB_BP_SLOT_SHIFT 6
+#define TMB_BP_ELEMENT_SHIFT 16 /* vector form, word 1 */
+#define TMB_BP_WORDS_ROW 3u
+#define TMB_BP_WORDS_DATA 13u
+
+/* READ_STATUS */
+#define TMB_STATUS_SLOT_WORDS 5u
+#define TMB_NODE_CONFIGURED (1u << 8)
+#define TMB_NODE_BUDGET_SHIFT 16
+#define TMB_SLOT_STATE_MASK 7u
+#define TMB_SLOT_FAILED (1u << 3)
+#define TMB_SLOT_DIAGNOSIS (1u << 4)
+#define TMB_SLOT_RAW_VIEW (1u << 5)
+#define TMB_SLOT_STOP_ON_FAIL (1u << 6)
+#define TMB_SLOT_STOP_CAUSE_SHIFT 8
+#define TMB_SLOT_OCCUPANCY_SHIFT 12
+#define TMB_SLOT_STOP_ELEMENT_SHIFT 16
+#define TMB_SLOT_STOP_OP_SHIFT 20
+#define TMB_SLOT_DROPPED_SHIFT 16 /* word 2 + 5s */
 
 /* FAIL RECORDS */
 #define TMB_FAIL_FIFO_DEPTH 8u
@@ -179,6 +203,15 @@ enum tmb_background {
 #define TMB_RECORD_SPARE (1u << 22)
 #define TMB_RECORD_REGISTER_FILE (1u << 21)
 #define TMB_RECORD_ROW_MASK 0xFFFu
+#define TMB_RECORD_VREG_SHIFT 8
+
+/* READ_FAIL payload and response word 0 */
+#define TMB_FAIL_ACK_MASK 0xFu
+#define TMB_FAIL_MAX_SHIFT 4
+#define TMB_FAIL_COUNT_MASK 0xFu
+#define TMB_FAIL_LEFT_SHIFT 4
+#define TMB_FAIL_DROPPED_SHIFT 8
+#define TMB_FAIL_DROPPED_MASK 0xFFFFu
 
 /* REPAIR WORDS */
 #define TMB_REPAIR_ROW1_VALID (1u << 28)
@@ -191,21 +224,54 @@ enum tmb_background {
 #define TMB_REPAIR_COL_MASK 0xFFu
 #define TMB_REPAIR_BITS 44u
 
+/* READ_RA word 0 */
+enum tmb_ra_result { TMB_RA_NOT_RUN = 0, TMB_RA_NO_FAILS = 1, TMB_RA_REPAIRED = 2, TMB_RA_UNREPAIRABLE = 3 };
+#define TMB_RA_RESULT_MASK 3u
+#define TMB_RA_ROWS_SHIFT 4
+#define TMB_RA_COLUMNS_SHIFT 8
+
+/* SCAN_CONFIG word 0 and SCAN_READ */
+#define TMB_SCAN_LENGTH_MASK 0xFFFFu
+#define TMB_SCAN_PULSES_SHIFT 16
+#define TMB_SCAN_COMPARE (1u << 20)
+#define TMB_SCAN_MISR_TAPS 0x00400007u
+#define TMB_SCAN_COMPARE_FAILED (1u << 31)
+
 /* IDLE LIMIT (SET_IDLE word) */
 #define TMB_IDLE_LIMIT_MASK 0xFFFFFu
 #define TMB_IDLE_COMMAND_ENABLE (1u << 30)
 #define TMB_IDLE_SCAN_ENABLE (1u << 31)
 #define TMB_IDLE_LIMIT_RESET 1024u
 
+/* READ_COUNTERS, per port in this order, then stale drops of each port */
+enum tmb_counter {
+  TMB_COUNTER_ACCEPTED = 0,
+  TMB_COUNTER_HUNT_DISCARDS = 1,
+  TMB_COUNTER_CRC_ERRORS = 2,
+  TMB_COUNTER_HEADER_ERRORS = 3,
+  TMB_COUNTER_SEQ_ERRORS = 4,
+  TMB_COUNTER_DUPLICATES = 5,
+  TMB_COUNTER_ADDR_ERRORS = 6,
+  TMB_COUNTER_TIMEOUTS = 7,
+  TMB_COUNTER_RESET_DROPS = 8
+};
+#define TMB_COUNTERS_PER_PORT 9u
+
 /* FUSES */
 #define TMB_FUSE_SIGNATURE_MAGIC 0xA5u
 #define TMB_FUSE_COPY_WORDS 32u
 #define TMB_FUSE_OP_READ 1u
 #define TMB_FUSE_OP_PROGRAM 2u
+#define TMB_FUSE_MAGIC_SHIFT 24
+#define TMB_FUSE_ENTRY_ARRAY_SHIFT 26
+#define TMB_FUSE_ENTRY_ROW1_SHIFT 13
+#define TMB_FUSE_CORRECTED_SHIFT 8 /* FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT word 0 */
+#define TMB_FUSE_COPY_B_SHIFT 16
 
 /* TAP */
 #define TMB_IR_BITS 4u
-#define TMB_IR_EXTEST 0x0u
+#define TMB_IR_CAPTURE 0x5u
+#define TMB_IR_EXTEST 0x0u /* selects BYPASS, there is no boundary register */
 #define TMB_IR_IDCODE 0x2u
 #define TMB_IR_PACKET 0x8u
 #define TMB_IR_STATUS 0x9u
@@ -221,5 +287,8 @@ enum tmb_background {
 #define TMB_STATUS_RUNNING (1u << 3)
 #define TMB_STATUS_FAILED (1u << 4)
 #define TMB_STATUS_DONE (1u << 5)
+#define TMB_STATUS_ERRORS_SHIFT 8
+#define TMB_STATUS_RESPONSE_WORDS_SHIFT 16
+#define TMB_STATUS_COUNT_MASK 0xFFu
 
 #endif
