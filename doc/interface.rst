@@ -138,6 +138,25 @@ within 20,000 clocks after the release of ``rst_n``. While the core is in reset 
 reads zero in bits 2:0. A command that reads counters counts itself among the accepted packets. Boot runs after every core reset and ends with ``boot_done`` high. Control
 state is reset, and array contents are not.
 
+``port_out_valid`` is also low from that clock edge while ``rst_n`` stays low, so a response that was
+leaving the parallel port is cut off and the host drops the partial packet. ``scan_clk`` gives no rising
+edge after that clock edge while ``rst_n`` stays low. A shift or capture in progress is cut off, and the
+chains, which are outside the block, keep what they hold. ``boot_done``, ``boot_error``, ``irq_done``
+and ``irq_fail`` are low while the core is in reset, and ``boot_done`` and ``boot_error`` stay low until
+boot ends. ``tdo`` and ``tdo_enable`` do not depend on ``rst_n``, and the functional ports are described
+under Top-level ports. After a core reset and boot the block is in this state:
+
+- every array is IDLE with an empty fail FIFO, zero counters, no stop cause or stop point and a
+  redundancy result of not run,
+- every node has no algorithm configured, no breakpoint set and the reset budget as its budget copy,
+- every scan node has nothing staged, a zero report, MISR unload and a compare mask of zero, and the
+  chain length and pulse count given under Unload,
+- the budget and the ranks have their reset values, no array holds power, and the idle settings of
+  both ports are their reset values (see Giving up a packet and SET_IDLE),
+- both framers hunt and expect sequence 0 with no previous packet, every counter is zero, and the
+  merge table, the egress buffers and both TAP FIFOs are empty,
+- the repair registers hold what boot loaded from the fuses, or zero after a boot error.
+
 Top-level ports
 ---------------
 
@@ -343,7 +362,8 @@ the node mask and the slot mask echoed.
      - the power budget does not allow it
    * - 10
      - NOT_SUPPORTED
-     - the function is not present in this release
+     - the function is not present in this release. No opcode returns it today, because an unknown
+       opcode is a header error
    * - 11
      - NODE_ERROR
      - merged response in which at least one node reported an error
@@ -722,10 +742,14 @@ Commands
 
 The payload limit that the header check applies is the largest count in the table (for example 17 for
 CONFIG_ALG, 13 for SET_BP, and 16 for SET_RANKS in both builds). At its target, a payload whose length
-differs from the one the command needs (START 2, SET_BP 3 or 13, CLEAR_BP 1, READ_FAIL 1,
-WRITE_REPAIR 2, CONFIG_ALG n + 1), a reserved bit that is set, an operation kind of 3 or a background
+differs from the one the command needs (START 2, SET_BP 13 with data compare and 3 without, CLEAR_BP 1,
+READ_FAIL 1, WRITE_REPAIR 2, CONFIG_ALG n + 1, SCAN_CONFIG 2, SET_IDLE 2, SET_BUDGET 1), a reserved bit that is set, an operation kind of 3 or a background
 code above 4 is PARAM_ERROR. A node checks the state first, then the parameters, then the budget, and
 answers with the first failure.
+
+The response lengths in the table are those of a unicast command. A multicast command (broadcast 1)
+gets the merged response described under Injection, fences and multicast, even when its mask names one
+node.
 
 Node commands
 ~~~~~~~~~~~~~
@@ -733,7 +757,7 @@ Node commands
 A node executes its commands strictly in arrival order and answers each with one response. A command
 that is not valid for the state of its target gets an error status and has no effect on that node. A
 command naming several slots is executed on all of them or on none. Every multicast-capable opcode
-answers, unicast or multicast alike, with two payload words: the flag word (bits 3:0 the slots that
+answers at each node, unicast or multicast alike, with two payload words: the flag word (bits 3:0 the slots that
 acted, bits 7:4 the slots refused) and the count word (the number of slots that acted). Commands that
 do not act on slots (NOP, CONFIG_ALG, SET_BP, CLEAR_BP, SCAN_CONFIG) answer with both words zero. A
 refused command sets the refused bits for every slot of its mask and acts on none. WRITE_REPAIR answers
@@ -953,7 +977,8 @@ In the vector form, element e of vector register v lives in lane e mod K, bank v
 (v div 2) x E_L + (e div K), with one element per row, where E_L is the number of elements of one
 register held per lane (4 in both builds). A node arms the breakpoint only when the lane is its own,
 on the slot that holds that bank, with all row bits compared. Other nodes answer OK with zero flags.
-The vector form is normally sent as a multicast. A row at or beyond the slot's depth is PARAM_ERROR.
+The vector form is normally sent as a multicast. A row at or beyond the slot's depth, or an element at
+or beyond the number of elements of a register, is PARAM_ERROR.
 Setting a breakpoint while its array runs takes effect at once. A breakpoint on a logical row that a
 spare row replaces still fires, because breakpoints use the logical row.
 
@@ -1124,7 +1149,7 @@ Redundancy analysis
 RUN_RA analyses the fails of each masked array, which must be DONE after a raw-view run (STATE_ERROR
 otherwise). READ_RA returns word 0 (bits 1:0 result: 0 not run, 1 no fails, 2 repaired, 3
 unrepairable; bits 5:4 spare rows used, bits 9:8 spare columns used) and the solution in the two repair
-words. APPLY_RA writes a repaired result into the repair register (STATE_ERROR when the array is not
+words. The spare counts and the repair words are zero unless the result is repaired. APPLY_RA writes a repaired result into the repair register (STATE_ERROR when the array is not
 IDLE or DONE or the result is not repaired). START and CLEAR_STATUS return the result to not run. An
 array whose fails all lie in spare cells is reported repaired with no spares used. The search takes
 41 clocks per array, and the node takes no further command while it runs, so a READ_RA after
@@ -1262,7 +1287,8 @@ Root commands
        stale_drops of the parallel port and of the TAP port, one 16-bit counter per word in bits 15:0
    * - SET_IDLE
      - word 0 parallel port, word 1 TAP port: bits 19:0 limit in clocks, bit 30 enabled for command
-       packets, bit 31 enabled for scan data
+       packets, bit 31 enabled for scan data. After a core reset both limits are 1,024 clocks. The TAP
+       reset keeps both words
      - none
    * - SET_BUDGET
      - word 0 bits 15:0 budget, bits 31:16 reserved
@@ -1501,9 +1527,14 @@ Where requests meet
    * - two commands to one array
      - executed in the order the node receives them. From one port that is the port's order. From
        two ports it is free
+   * - tests on two arrays
+     - each array runs on its own and has its own fail FIFO, so the interleaving of their records is
+       free. Grants follow the ranks and the budget. The arrays of one node share its microcode and its
+       two breakpoints
    * - a command and a running test on one array
      - STOP, READ_STATUS, READ_FAIL, SET_BP and CLEAR_BP act at once. START, CONFIG_ALG, WRITE_REPAIR,
        APPLY_RA and CLEAR_STATUS are refused with STATE_ERROR
+       (RESUME and RUN_RA are refused too, and READ_RA and READ_REPAIR answer at once)
    * - STOP and the end of a run
      - the STOP acts if the last operation is still to be issued in the clock it is decoded, and is
        refused with STATE_ERROR otherwise, with no effect on the run
@@ -1520,14 +1551,26 @@ Where requests meet
        fail when stop on fail is set, otherwise the breakpoint
    * - two breakpoints on one operation
      - breakpoint 0 is the cause
-   * - WRITE_REPAIR and CHAIN_LOAD or boot
-     - ordered by the fence. The chain load overwrites every repair register
-   * - CHAIN_LOAD, FUSE_PROGRAM while an array runs
-     - refused with STATE_ERROR
+   * - WRITE_REPAIR or APPLY_RA and a repair chain or fuse command
+     - ordered by the fence. CHAIN_LOAD, and FUSE_BOOT when it ends without a fuse error, overwrite
+       every repair register. FUSE_PROGRAM and FUSE_VERIFY use the registers in force when they run
+   * - CHAIN_LOAD, FUSE_PROGRAM or FUSE_BOOT while an array is waiting, running, stopping or stopped
+     - refused with STATE_ERROR. CHAIN_CAPTURE, FUSE_VERIFY and FUSE_READ are carried out
    * - SET_BUDGET and a waiting START
-     - ordered by the fence. A budget below a started array's weight is refused
+     - ordered by the fence. A budget below a started array's weight is refused. A START that follows
+       a SET_BUDGET is checked against the new budget
+   * - scan data and SCAN_CAPTURE
+     - a scan packet injected before the capture is shifted before its strobe, and one injected after
+       it waits for the strobe (see Capture)
+   * - SCAN_CONFIG or SCAN_READ and scan data injected after it
+     - the scan data is not delivered to the node's scan unit until the command has been answered
+       there
    * - a TAP reset and a running test
      - the test is untouched. Responses to TAP commands still in flight are dropped
+   * - a TAP reset and a TAP command that has started to leave the framer
+     - the command is executed, and its response is dropped
+   * - a core reset and a running test
+     - the test ends. After boot the array is IDLE and its RAM holds what the test had written
    * - functional and test accesses
      - functional accesses are ignored while test_active is high
    * - a functional read and write of a single-port array in one clock
