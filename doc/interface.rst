@@ -341,7 +341,8 @@ the node mask and the slot mask echoed.
      - CRC mismatch
    * - 3
      - HEADER_ERROR
-     - reserved bit set, response bit set, unknown opcode, or length over the opcode's limit
+     - reserved bit, status field or response bit set, unknown opcode, length over the opcode's limit,
+       or a scan data length that is zero or not a multiple of the shift vector
    * - 4
      - SEQ_ERROR
      - unexpected sequence number
@@ -743,9 +744,9 @@ Commands
 The payload limit that the header check applies is the largest count in the table (for example 17 for
 CONFIG_ALG, 13 for SET_BP, and 16 for SET_RANKS in both builds). At its target, a payload whose length
 differs from the one the command needs (START 2, SET_BP 13 with data compare and 3 without, CLEAR_BP 1,
-READ_FAIL 1, WRITE_REPAIR 2, CONFIG_ALG n + 1, SCAN_CONFIG 2, SET_IDLE 2, SET_BUDGET 1), a reserved bit that is set, an operation kind of 3 or a background
-code above 4 is PARAM_ERROR. A node checks the state first, then the parameters, then the budget, and
-answers with the first failure.
+READ_FAIL 1, WRITE_REPAIR 2, CONFIG_ALG n + 1, SCAN_CONFIG 2, SET_IDLE 2, SET_BUDGET 1), a reserved bit
+that is set, an operation kind of 3 or a background code above 4 is PARAM_ERROR. A node checks the
+state first, then the parameters, then the budget, and answers with the first failure.
 
 The response lengths in the table are those of a unicast command. A multicast command (broadcast 1)
 gets the merged response described under Injection, fences and multicast, even when its mask names one
@@ -1149,8 +1150,9 @@ Redundancy analysis
 RUN_RA analyses the fails of each masked array, which must be DONE after a raw-view run (STATE_ERROR
 otherwise). READ_RA returns word 0 (bits 1:0 result: 0 not run, 1 no fails, 2 repaired, 3
 unrepairable; bits 5:4 spare rows used, bits 9:8 spare columns used) and the solution in the two repair
-words. The spare counts and the repair words are zero unless the result is repaired. APPLY_RA writes a repaired result into the repair register (STATE_ERROR when the array is not
-IDLE or DONE or the result is not repaired). START and CLEAR_STATUS return the result to not run. An
+words. The spare counts and the repair words are zero unless the result is repaired. APPLY_RA writes a
+repaired result into the repair register (STATE_ERROR when the array is not IDLE or DONE or the result
+is not repaired). START and CLEAR_STATUS return the result to not run. An
 array whose fails all lie in spare cells is reported repaired with no spares used. The search takes
 41 clocks per array, and the node takes no further command while it runs, so a READ_RA after
 RUN_RA always sees its result. READ_RA is never refused. The search aims at the fewest spares, but it
@@ -1533,8 +1535,8 @@ Where requests meet
        two breakpoints
    * - a command and a running test on one array
      - STOP, READ_STATUS, READ_FAIL, SET_BP and CLEAR_BP act at once. START, CONFIG_ALG, WRITE_REPAIR,
-       APPLY_RA and CLEAR_STATUS are refused with STATE_ERROR
-       (RESUME and RUN_RA are refused too, and READ_RA and READ_REPAIR answer at once)
+       APPLY_RA, CLEAR_STATUS, RESUME and RUN_RA are refused with STATE_ERROR. READ_RA and READ_REPAIR
+       answer at once
    * - STOP and the end of a run
      - the STOP acts if the last operation is still to be issued in the clock it is decoded, and is
        refused with STATE_ERROR otherwise, with no effect on the run
@@ -1552,8 +1554,8 @@ Where requests meet
    * - two breakpoints on one operation
      - breakpoint 0 is the cause
    * - WRITE_REPAIR or APPLY_RA and a repair chain or fuse command
-     - ordered by the fence. CHAIN_LOAD, and FUSE_BOOT when it ends without a fuse error, overwrite
-       every repair register. FUSE_PROGRAM and FUSE_VERIFY use the registers in force when they run
+     - ordered by the fence. CHAIN_LOAD and FUSE_BOOT overwrite every repair register when they
+       succeed. FUSE_PROGRAM and FUSE_VERIFY use the registers in force when they run
    * - CHAIN_LOAD, FUSE_PROGRAM or FUSE_BOOT while an array is waiting, running, stopping or stopped
      - refused with STATE_ERROR. CHAIN_CAPTURE, FUSE_VERIFY and FUSE_READ are carried out
    * - SET_BUDGET and a waiting START
@@ -1564,7 +1566,7 @@ Where requests meet
        it waits for the strobe (see Capture)
    * - SCAN_CONFIG or SCAN_READ and scan data injected after it
      - the scan data is not delivered to the node's scan unit until the command has been answered
-       there
+       there (see Unload for what SCAN_READ reports)
    * - a TAP reset and a running test
      - the test is untouched. Responses to TAP commands still in flight are dropped
    * - a TAP reset and a TAP command that has started to leave the framer
