@@ -132,6 +132,7 @@ enum tmb_stop_cause {
 #define TMB_MAX_OPS 8u
 #define TMB_ALG_COUNT_MASK 0x1Fu
 #define TMB_ALG_STRIDE_SHIFT 12
+#define TMB_ALG_STRIDE_MASK 0xFu
 #define TMB_ELEMENT_PAUSE (1u << 31)
 #define TMB_ELEMENT_ORDER_SHIFT 29
 #define TMB_ELEMENT_LAST_OP_SHIFT 26
