@@ -181,7 +181,7 @@ enum tmb_background {
 #define TMB_BP_WORDS_DATA 13u
 
 /* READ_STATUS */
-#define TMB_STATUS_SLOT_WORDS 5u
+#define TMB_READ_STATUS_SLOT_WORDS 5u
 #define TMB_NODE_CONFIGURED (1u << 8)
 #define TMB_NODE_BUDGET_SHIFT 16
 #define TMB_SLOT_STATE_MASK 7u
