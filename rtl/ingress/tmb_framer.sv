@@ -73,7 +73,6 @@ module tmb_framer
   logic seq_ok_held;
   logic duplicate_held;
   logic address_ok_held;
-  logic crc_match;
   logic [RESERVE_BITS-1:0] words;
   logic respond_reserve;
   error_t respond_error;
@@ -92,9 +91,8 @@ module tmb_framer
   logic route_sync;
   logic command_sync;
   status_e check_status;
-  logic seed_init;  // registered decode of the route and header states
-  logic header_word;  // registered decode of the header state
-  word_t crc_data;
+  logic seed_init;  // registered decode of the command state
+  logic crc_match;
   logic [31:0] crc_carry;
   logic [31:0] crc_fresh;
   logic [31:0] crc_step;
@@ -106,6 +104,8 @@ module tmb_framer
   logic [RESERVE_BITS-1:0] release_words;
   logic respond_load;
   logic respond_needs_reserve;
+  logic respond_now;
+  logic respond_direct;
   error_t respond_next;
   logic header_load;
   logic reexamine;
@@ -135,6 +135,7 @@ module tmb_framer
   logic waiting_valid;
   error_t sending;
   error_t waiting;
+  error_t error_in;
   logic error_phase;
   command_t error_command;
 
@@ -172,7 +173,7 @@ module tmb_framer
   // INPUT HANDSHAKE
   always_comb begin
     unique case (state)
-      S_HUNT, S_ROUTE, S_CRC: ready_state = 1'b1;
+      S_HUNT, S_ROUTE, S_CRC, S_CHECK: ready_state = 1'b1;
       S_COMMAND: ready_state = !store_almost_full;
       S_PAYLOAD: ready_state = !keep || !store_almost_full;
       default: ready_state = 1'b0;
@@ -192,14 +193,15 @@ module tmb_framer
   assign timeout = idle && idle_enable && (idle_count >= idle_config.limit);
 
   // CRC
-  // The header state reuses the CRC step to restart the sum on the command word when the route
-  // word turns out to be a sync word.
-  // The update is linear, so the running sum and the new word go through separate trees and the
+  // The sum runs on the staged word, one word behind the input, so the input port only reaches
+  // registers. The route word is staged while the command word arrives, which is where the sum
+  // starts. The CRC word is folded in inverted as it arrives, so a match leaves zero.
+  // The update is linear, so the running sum and the staged word go through separate trees and the
   // seed is chosen after them. This keeps the state decode off the XOR trees.
-  assign crc_data = header_word ? word_t'(command) : word_in.data;
   assign crc_carry = crc32_word(crc, '0);
-  assign crc_fresh = crc32_word('0, crc_data);
+  assign crc_fresh = crc32_word('0, staged);
   assign crc_step = (seed_init ? CRC_INIT_CARRY : crc_carry) ^ crc_fresh;
+  assign crc_match = (crc == '0);
 
   // CHECK ORDER
   always_comb begin
@@ -236,6 +238,7 @@ module tmb_framer
     release_amount = words;
     respond_load = 1'b0;
     respond_needs_reserve = 1'b0;
+    respond_direct = 1'b0;
     respond_next = '{opcode: command.opcode, seq: command.seq, status: ST_OK};
     header_load = 1'b0;
     reexamine = 1'b0;
@@ -338,6 +341,17 @@ module tmb_framer
       end
 
       S_CHECK: begin
+        state_next  = S_HUNT;
+        resume_next = S_HUNT;
+        if (accept) begin
+          if (sync_seen) begin
+            state_next  = S_ROUTE;
+            resume_next = S_ROUTE;
+          end else begin
+            events.discards = 2'd1;
+          end
+        end
+
         if (check_status == ST_OK) begin
           events.accepted = 1'b1;
           store_write = keep;
@@ -345,7 +359,6 @@ module tmb_framer
           store_verdict = scan ? VERDICT_PASS : VERDICT_NONE;
           store_commit = 1'b1;
           release_now = scan;
-          state_next = S_HUNT;
         end else begin
           events.crc_error  = (check_status == ST_CRC_ERROR);
           events.seq_error  = (check_status == ST_SEQ_ERROR);
@@ -361,15 +374,20 @@ module tmb_framer
             release_now = (words != ERROR_WORDS);
             release_amount = words - ERROR_WORDS;
           end
+          // The error response goes straight to the queue when there is room. Its four words
+          // were kept from the packet's reservation.
           respond_load = 1'b1;
           respond_next.status = check_status;
-          resume_next = S_HUNT;
-          state_next = S_RESPOND;
+          if (error_full) begin
+            state_next = S_RESPOND;
+          end else begin
+            respond_direct = 1'b1;
+          end
         end
       end
 
       S_RESPOND: begin
-        if (!respond_reserve && !error_full) begin
+        if (respond_now) begin
           state_next = resume;
         end
       end
@@ -405,6 +423,7 @@ module tmb_framer
 
       release_now = 1'b0;
       respond_load = 1'b0;
+      respond_direct = 1'b0;
       header_load = 1'b0;
       reexamine = 1'b0;
       resume_next = S_HUNT;
@@ -418,7 +437,6 @@ module tmb_framer
       state <= S_HUNT;
       resume <= S_HUNT;
       seed_init <= 1'b0;
-      header_word <= 1'b0;
       scan <= 1'b0;
       keep <= 1'b0;
       open <= 1'b0;
@@ -430,8 +448,7 @@ module tmb_framer
     end else begin
       state <= state_next;
       resume <= resume_next;
-      seed_init <= (state_next == S_ROUTE) || (state_next == S_HEADER);
-      header_word <= (state_next == S_HEADER);
+      seed_init <= (state_next == S_COMMAND);
 
       // Header words
       if (accept && (state == S_ROUTE)) begin
@@ -491,11 +508,14 @@ module tmb_framer
     if (accept && (state == S_COMMAND)) begin
       command <= command_t'(word_in.data);
     end
-    if (accept && ((state == S_ROUTE) || (state == S_COMMAND) || (state == S_PAYLOAD))) begin
+    if (accept && ((state == S_COMMAND) || (state == S_PAYLOAD))) begin
       crc <= crc_step;
+    end else if (accept && (state == S_CRC)) begin
+      crc <= crc_step ^ ~word_in.data;
+    end
+    if (accept && ((state == S_ROUTE) || (state == S_COMMAND) || (state == S_PAYLOAD))) begin
       staged <= word_in.data;
     end else if (reexamine) begin
-      crc <= crc_step;
       staged <= word_t'(command);
     end
     if (header_load) begin
@@ -505,9 +525,6 @@ module tmb_framer
       address_ok_held <= address_ok;
     end else if (accept && (state == S_PAYLOAD)) begin
       remaining <= remaining - 1'b1;
-    end
-    if (accept && (state == S_CRC)) begin
-      crc_match <= (word_in.data == ~crc);
     end
     if (respond_load) begin
       respond_error <= respond_next;
@@ -540,8 +557,11 @@ module tmb_framer
   // Two responses wait here, the one being sent and one behind it. A port reset drops them,
   // except one whose route word has already gone, because the egress takes and drops the rest of
   // a response it has started.
+  // A response that needs a reservation is queued in the clock of its grant.
   assign error_full = sending_valid && waiting_valid;
-  assign error_push = (state == S_RESPOND) && !respond_reserve && !error_full;
+  assign respond_now = (!respond_reserve || reserve.grant) && !error_full;
+  assign error_push = ((state == S_RESPOND) && respond_now) || respond_direct;
+  assign error_in = (state == S_RESPOND) ? respond_error : respond_next;
   assign error_done = error_out.valid && error_out.ready && error_phase;
 
   always_ff @(posedge clk) begin
@@ -568,10 +588,10 @@ module tmb_framer
 
   always_ff @(posedge clk) begin
     if (error_done || !sending_valid) begin
-      sending <= waiting_valid ? waiting : respond_error;
-      waiting <= respond_error;
+      sending <= waiting_valid ? waiting : error_in;
+      waiting <= error_in;
     end else if (error_push) begin
-      waiting <= respond_error;
+      waiting <= error_in;
     end
   end
 

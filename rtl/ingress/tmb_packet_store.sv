@@ -37,7 +37,10 @@ module tmb_packet_store
   logic [INDEX_BITS-1:0] write_index_next;
   logic [COUNT_BITS-1:0] used_count;  // written and not yet read
   logic [COUNT_BITS-1:0] ready_count;  // committed and not yet read
-  logic [COUNT_BITS-1:0] used_after_pop;
+  logic [COUNT_BITS-1:0] used_less;
+  logic [COUNT_BITS-1:0] used_more;
+  logic [COUNT_BITS-1:0] ready_less;
+  logic [COUNT_BITS-1:0] used_after_write;
   logic [COUNT_BITS-1:0] ready_after_pop;
   logic [COUNT_BITS-1:0] ready_next;
   logic [COUNT_BITS-1:0] stale_count;  // entries from before the last flush still unread
@@ -88,9 +91,24 @@ module tmb_packet_store
   end
 
   // POINTERS
-  assign used_after_pop = used_count - COUNT_BITS'(pop);
-  assign ready_after_pop = ready_count - COUNT_BITS'(pop);
-  assign ready_next = commit ? (used_after_pop + COUNT_BITS'(write)) : ready_after_pop;
+  // Every count is formed from the registers alone, and pop and write only select among them,
+  // because pop comes late from the read side and write from the framer's checks.
+  assign used_less  = used_count - 1'b1;
+  assign used_more  = used_count + 1'b1;
+  assign ready_less = ready_count - 1'b1;
+
+  always_comb begin
+    unique case ({
+      write, pop
+    })
+      2'b10:   used_after_write = used_more;
+      2'b01:   used_after_write = used_less;
+      default: used_after_write = used_count;
+    endcase
+  end
+
+  assign ready_after_pop = pop ? ready_less : ready_count;
+  assign ready_next = commit ? used_after_write : ready_after_pop;
 
   always_comb begin
     write_index_next = write_index;
@@ -119,7 +137,7 @@ module tmb_packet_store
       if (rollback) begin
         used_count <= ready_after_pop;
       end else begin
-        used_count <= used_after_pop + COUNT_BITS'(write);
+        used_count <= used_after_write;
       end
       ready_count <= ready_next;
     end

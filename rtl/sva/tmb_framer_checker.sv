@@ -16,22 +16,21 @@ module tmb_framer_checker
     input word_t              in_data,
     input logic               in_ready,
     input idle_config_t       idle_config,
-    input logic        out_valid,
-    input logic        out_ready,
-    input flit_t       out_flit,
-    input logic        error_valid,
-    input logic        error_ready,
-    input flit_t       error_flit,
-    input logic        request,
-    input logic  [6:0] words,
-    input logic        grant,
-    input logic        release_valid,
-    input logic  [6:0] release_words,
+    input logic               out_valid,
+    input logic               out_ready,
+    input flit_t              out_flit,
+    input logic               error_valid,
+    input logic               error_ready,
+    input flit_t              error_flit,
+    input logic               request,
+    input logic         [6:0] words,
+    input logic               grant,
+    input logic               release_valid,
+    input logic         [6:0] release_words,
 
     // INTERNALS
     input logic     [                 3:0] state,
     input logic                            seed_init,
-    input logic                            header_word,
     input logic                            open,
     input logic                            scan,
     input logic                            accepted,
@@ -47,8 +46,7 @@ module tmb_framer_checker
 );
 
   // Framer state codes
-  localparam logic [3:0] S_ROUTE = 4'd1;
-  localparam logic [3:0] S_HEADER = 4'd3;
+  localparam logic [3:0] S_COMMAND = 4'd2;
   localparam logic [3:0] S_PAYLOAD = 4'd5;
   localparam logic [3:0] S_CRC = 4'd6;
   localparam logic [3:0] S_CHECK = 4'd7;
@@ -167,8 +165,8 @@ module tmb_framer_checker
   } result_e;
 
   typedef struct packed {
-    logic [31:0] start;  // accept number of the route word
-    logic [9:0]  words;  // route, command and payload
+    logic [31:0] start;   // accept number of the route word
+    logic [9:0]  words;   // route, command and payload
     logic        scan;
     result_e     result;
   } expected_t;
@@ -232,32 +230,32 @@ module tmb_framer_checker
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  word_t                  history                           [HISTORY];
-  logic      [      31:0] accepts;
-  logic                   accept;
-  parse_e                 parse;
-  route_t                 ref_route;
-  command_t               ref_command;
-  logic      [      31:0] ref_crc;
-  len_t                   ref_remaining;
-  logic      [      31:0] route_number;
-  seq_t                   ref_seq;
-  logic                   scan_forwarded;  // the open scan packet has an expected entry
-  logic      [IDLE_BITS-1:0] ref_idle_count;
-  logic                   ref_idle;
-  logic                   ref_timeout;
-  expected_t              expected                          [EXPECTED];
-  int                     expected_count;
-  logic                   ref_push;
-  expected_t              push_entry;
-  logic                   set_open_result;
-  result_e                open_result;
-  logic                   ref_pop;
-  logic                   keep_head;
-  logic      [       9:0] out_offset;
-  expected_t              head;
-  word_t                  head_word;
-  command_t               in_command;
+  word_t history[HISTORY];
+  logic [31:0] accepts;
+  logic accept;
+  parse_e parse;
+  route_t ref_route;
+  command_t ref_command;
+  logic [31:0] ref_crc;
+  len_t ref_remaining;
+  logic [31:0] route_number;
+  seq_t ref_seq;
+  logic scan_forwarded;  // the open scan packet has an expected entry
+  logic [IDLE_BITS-1:0] ref_idle_count;
+  logic ref_idle;
+  logic ref_timeout;
+  expected_t expected[EXPECTED];
+  int expected_count;
+  logic ref_push;
+  expected_t push_entry;
+  logic set_open_result;
+  result_e open_result;
+  logic ref_pop;
+  logic keep_head;
+  logic [9:0] out_offset;
+  expected_t head;
+  word_t head_word;
+  command_t in_command;
 
   assign accept = in_valid && in_ready;
   assign in_command = command_t'(in_data);
@@ -275,8 +273,13 @@ module tmb_framer_checker
     set_open_result = 1'b0;
     open_result = R_PENDING;
     if (parse == P_COMMAND && accept) begin
-      if (header_passes(ref_route, in_command) && opcode_info(in_command.opcode).scan_data &&
-          in_command.seq == ref_seq && address_passes(ref_route, in_command)) begin
+      if (header_passes(
+              ref_route, in_command
+          ) && opcode_info(
+              in_command.opcode
+          ).scan_data && in_command.seq == ref_seq && address_passes(
+              ref_route, in_command
+          )) begin
         ref_push = 1'b1;
         push_entry = '{
             start: route_number,
@@ -291,7 +294,9 @@ module tmb_framer_checker
         set_open_result = 1'b1;
         open_result = (in_data == ~ref_crc) ? R_PASS : R_FAIL;
       end else if (ref_command.opcode != OP_SCAN_DATA && in_data == ~ref_crc &&
-                   ref_command.seq == ref_seq && address_passes(ref_route, ref_command)) begin
+                   ref_command.seq == ref_seq && address_passes(
+              ref_route, ref_command
+          )) begin
         ref_push = 1'b1;
         push_entry = '{
             start: route_number,
@@ -307,7 +312,7 @@ module tmb_framer_checker
     end
   end
 
-  assign ref_pop = out_fire && out_flit.last;
+  assign ref_pop   = out_fire && out_flit.last;
   assign keep_head = (out_open || (out_fire && out_flit.first)) && !ref_pop;
 
   // Parse state
@@ -463,8 +468,10 @@ module tmb_framer_checker
   assert property (@(posedge clk) disable iff (rst)
       out_valid && out_flit.last && out_flit.verdict != VERDICT_ABORTED |->
       out_offset == head.words - 1'b1)
-  else $error("tmb_framer: packet ends at word %0d, the reference parse at %0d", out_offset,
-              head.words);
+  else
+    $error(
+        "tmb_framer: packet ends at word %0d, the reference parse at %0d", out_offset, head.words
+    );
 
   // FAILED COMMANDS NEVER LEAVE
   // After a port reset only the packet already leaving may still end
@@ -491,10 +498,14 @@ module tmb_framer_checker
       (state == S_CHECK) && !accepted && !scan |-> store_rollback && !store_commit && !store_write)
   else $error("tmb_framer: failed command packet not rolled back");
 
-  // REGISTERED STATE DECODES
+  // CHECK CLOCK HUNTS
   assert property (@(posedge clk) disable iff (rst)
-      seed_init == ((state == S_ROUTE) || (state == S_HEADER)) && header_word == (state == S_HEADER))
-  else $error("tmb_framer: registered CRC selects out of step with the state");
+      (state == S_CRC) && in_valid && in_ready |=> in_ready || port_reset)
+  else $error("tmb_framer: input held in the clock after the CRC word");
+
+  // REGISTERED STATE DECODES
+  assert property (@(posedge clk) disable iff (rst) seed_init == (state == S_COMMAND))
+  else $error("tmb_framer: registered CRC seed select out of step with the state");
 
   // CUT-THROUGH PACKETS END
   assert property (@(posedge clk) disable iff (rst)
@@ -547,7 +558,6 @@ bind tmb_framer tmb_framer_checker #(
     .release_words(reserve.release_words),
     .state(state),
     .seed_init(seed_init),
-    .header_word(header_word),
     .open(open),
     .scan(scan),
     .accepted(events.accepted),
