@@ -1517,6 +1517,57 @@ void test_reset_storm(Bench& bench, std::vector<std::string>& notes) {
   expect(notes, resets[0] == 600 && resets[1] == 600, "too few resets");
 }
 
+// Back-to-back packets, passing and failing, with an egress that grants at once and sinks that
+// never stall. Each packet may hold the input for at most two clocks beyond its own words.
+void test_throughput(Bench& bench, std::vector<std::string>& notes) {
+  constexpr int PACKETS = 400;
+  constexpr int HOLD_LIMIT = 2;
+  size_t first[2];
+  for (int port = 0; port < 2; ++port) {
+    Agent& agent = bench.agent(port);
+    first[port] = agent.accept_cycles.size();
+    uint8_t seq = 0;
+    for (int index = 0; index < PACKETS; ++index) {
+      std::vector<uint32_t> words;
+      switch (agent.random.below(8)) {
+        case 0:
+          words = good_packet(agent.random, agent.port_, seq, 0.3);
+          words.back() ^= 1u << agent.random.below(32);
+          break;
+        case 1:
+          words = good_packet(agent.random, agent.port_, uint8_t(seq + 7), 0.3);
+          break;
+        case 2:
+          words = frame(make_route(false, 0, 0, 0, 0x01), make_command(0x01, 0, seq), {});
+          break;
+        default:
+          words = good_packet(agent.random, agent.port_, seq++, 0.5);
+          break;
+      }
+      agent.push_item(words);
+    }
+  }
+  bench.drain(4000000);
+
+  for (int port = 0; port < 2; ++port) {
+    Agent& agent = bench.agent(port);
+    size_t words = agent.accept_cycles.size() - first[port];
+    if (words == 0) {
+      notes.push_back("no word taken");
+      continue;
+    }
+    uint64_t span = agent.accept_cycles.back() - agent.accept_cycles[first[port]] + 1;
+    uint64_t held = span - words;
+    std::printf("throughput, %s port: %d packets, %zu words in %" PRIu64
+                " clocks, %.3f held clocks per packet\n",
+                port == PARALLEL ? "parallel" : "TAP", PACKETS, words, span,
+                double(held) / PACKETS);
+    expect(notes, held <= uint64_t(HOLD_LIMIT) * PACKETS,
+           std::string(port == PARALLEL ? "parallel" : "TAP") + " port held " +
+               std::to_string(held) + " clocks for " + std::to_string(PACKETS) + " packets");
+  }
+}
+
 const std::vector<TestCase> TESTS = {
     {"good_commands", test_good_commands},
     {"scan_pass", test_scan_pass},
@@ -1533,6 +1584,7 @@ const std::vector<TestCase> TESTS = {
     {"backpressure", test_backpressure},
     {"truncation", test_truncation},
     {"saturation", test_saturation},
+    {"throughput", test_throughput},
     {"reset_storm", test_reset_storm},
     {"frame_lock", test_frame_lock},
 };
