@@ -49,6 +49,18 @@ the arbiter while the next arrives. A packet is committed only when its CRC, seq
 checks pass, and rolled back otherwise. Scan data packets are forwarded as they arrive, with the verdict
 on the last flit. A failed packet produces one error response on the framer's own stream to the egress.
 
+The framer holds its input for two clocks per packet when the egress grants at once, one for the
+header check and one for the reservation request. The CRC runs on the staged word, one word behind
+the input, so the input word never passes through the XOR trees and the TAP FIFO's read side stays
+off them. The sum is seeded when the route word is staged, and the CRC word is folded in inverted as
+it arrives, so the check clock only tests the sum for zero. That check clock also hunts, so a sync
+word right behind the CRC word is taken at once. A failed check queues its error response in the
+same clock when one of the two response slots is free, and a response that needs a reservation is
+queued in the clock of its grant.
+
+The packet store forms its used and committed counts one up and one down from the registers, and
+the pop from the read side and the write and commit from the checks only select among them.
+
 At header acceptance the framer asks its port's egress for the reservation of the largest response plus
 four words and holds its input until it gets it. When a command packet fails, the framer returns all of
 its reservation but four words, which the egress releases when it queues the error response. On a port

@@ -421,6 +421,24 @@ given-up packet counts in ``timeouts`` and is answered with TIMEOUT. A reset of 
 partial packet, counted in ``reset_drops`` with no response. A given-up scan packet whose start has left
 the framer ends with an aborted tail, so no path is left open.
 
+Input timing
+~~~~~~~~~~~~
+
+A framer takes a word in every clock except the following:
+
+- the clock after a command word, in which the header is checked
+- the clocks of a reservation request up to and including its grant (see Egress reservations and
+  epochs). A passing header, a header error and a timeout before the header check each make one
+  request.
+- clocks in which the framer's store of command packets (68 words, two longest command packets) has
+  at most one free word while the command word or the payload of a command packet is due
+- clocks in which an error response waits because the framer already holds two that the egress has
+  not taken
+
+The clock after a CRC word hunts, so a sync word that follows the CRC word at once starts the next
+packet. A packet of n words therefore takes n + 2 clocks when the egress grants at once and the
+framer's outputs are not stalled, whether it passes or fails its checks.
+
 Egress reservations and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
