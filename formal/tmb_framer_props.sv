@@ -391,8 +391,18 @@ module tmb_framer_props
     end
   end
 
+  // The clock after a CRC word hunts
+  logic crc_word_taken;
+
+  always_ff @(posedge clk) begin
+    crc_word_taken <= !rst && !port_reset && accept && (parse == P_CRC);
+  end
+
   // PROPERTIES
   always_ff @(posedge clk) begin
+    if (started && !rst && !port_reset && crc_word_taken) begin
+      assert (word_bus.ready);
+    end
     if (started && !rst && packet_bus.valid) begin
       assert (queue_count != '0);
       assert (flit.first == !out_open);
