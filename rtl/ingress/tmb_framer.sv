@@ -193,11 +193,10 @@ module tmb_framer
   assign timeout = idle && idle_enable && (idle_count >= idle_config.limit);
 
   // CRC
-  // The sum runs on the staged word, one word behind the input, so the input port only reaches
-  // registers. The route word is staged while the command word arrives, which is where the sum
-  // starts. The CRC word is folded in inverted as it arrives, so a match leaves zero.
-  // The update is linear, so the running sum and the staged word go through separate trees and the
-  // seed is chosen after them. This keeps the state decode off the XOR trees.
+  // The sum runs one word behind the input, on the staged word, to keep the input port off the XOR
+  // trees. It starts when the route word is staged, and the CRC word is folded in inverted as it
+  // arrives, so a match leaves zero. The update is linear, so the running sum and the staged word go
+  // through separate trees and the seed is chosen after them, which keeps the state decode off them.
   assign crc_carry = crc32_word(crc, '0);
   assign crc_fresh = crc32_word('0, staged);
   assign crc_step = (seed_init ? CRC_INIT_CARRY : crc_carry) ^ crc_fresh;
