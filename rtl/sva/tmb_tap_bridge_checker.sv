@@ -10,7 +10,9 @@ module tmb_tap_bridge_checker
     input logic  packet_out_valid,
     input logic  packet_write,
     input logic  packet_read,
-    input logic  boot_done_tck,
+    input logic  snapshot_boot_done,
+    input word_t status_snapshot,
+    input logic  inbound_ready,
     input logic  clk,
     input logic  rst,
     input logic  tap_reset,
@@ -42,8 +44,18 @@ module tmb_tap_bridge_checker
   else $error("tmb_tap_bridge: PACKET ready while the TAP is in reset");
 
   assert property (@(posedge tck) disable iff (tap_in_reset)
-      packet_in_ready || packet_out_valid |-> boot_done_tck)
+      packet_in_ready || packet_out_valid |-> snapshot_boot_done)
   else $error("tmb_tap_bridge: PACKET ready before boot is done");
+
+  // Every capture sees one snapshot, so STATUS and PACKET agree in each TCK cycle
+  assert property (@(posedge tck) status_snapshot[2] |-> status_snapshot[0])
+  else $error("tmb_tap_bridge: STATUS shows PACKET ready without boot done");
+
+  assert property (@(posedge tck) packet_in_ready || packet_out_valid |-> status_snapshot[2])
+  else $error("tmb_tap_bridge: PACKET ready while STATUS shows it not ready");
+
+  assert property (@(posedge tck) disable iff (tap_in_reset) packet_write |-> inbound_ready)
+  else $error("tmb_tap_bridge: PACKET word written without a free slot");
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -55,7 +67,9 @@ bind tmb_tap_bridge tmb_tap_bridge_checker tap_bridge_checker (
     .packet_out_valid(packet_out_valid),
     .packet_write(packet_write),
     .packet_read(packet_read),
-    .boot_done_tck(boot_done_tck),
+    .snapshot_boot_done(snapshot_boot_done),
+    .status_snapshot(status_snapshot),
+    .inbound_ready(inbound_ready),
     .clk(clk),
     .rst(rst),
     .tap_reset(tap_reset),

@@ -30,6 +30,7 @@ module tmb_tap_checker
   end
 
   localparam logic [3:0] SHIFT_DR = 4'h2;
+  localparam logic [3:0] CAPTURE_DR = 4'h6;
   localparam logic [3:0] UPDATE_DR = 4'h5;
   localparam logic [3:0] SHIFT_IR = 4'hA;
   localparam logic [3:0] TEST_LOGIC_RESET = 4'hF;
@@ -62,6 +63,14 @@ module tmb_tap_checker
   assert property (@(posedge tck) disable iff (!released)
       captured_in_ready || captured_out_valid |-> instruction == IR_PACKET)
   else $error("tmb_tap: PACKET capture flags held under another instruction");
+
+  assert property (@(posedge tck) disable iff (!released)
+      state != CAPTURE_DR && !captured_in_ready |=> !captured_in_ready)
+  else $error("tmb_tap: PACKET slot reservation raised outside Capture-DR");
+
+  assert property (@(posedge tck) disable iff (!released)
+      state != CAPTURE_DR && !captured_out_valid |=> !captured_out_valid)
+  else $error("tmb_tap: PACKET response flag raised outside Capture-DR");
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

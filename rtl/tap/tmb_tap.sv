@@ -186,6 +186,11 @@ module tmb_tap
     end else if (state == CAPTURE_DR && dr_select == DR_PACKET) begin
       captured_in_ready  <= packet_in_ready;
       captured_out_valid <= packet_out_valid;
+    end else begin
+      // Only a reset of the crossing takes either bit low during a scan. The slot or response word
+      // captured is then gone, and a word written into a reopened FIFO would reach a new session.
+      captured_in_ready  <= captured_in_ready && packet_in_ready;
+      captured_out_valid <= captured_out_valid && packet_out_valid;
     end
   end
 
@@ -202,9 +207,10 @@ module tmb_tap
 
   assign packet_complete = (shift_count == SHIFT_COUNT_BITS'(PACKET_DR_BITS));
   assign packet_write = (state == UPDATE_DR) && (dr_select == DR_PACKET) && captured_in_ready &&
-      packet_complete && dr_shift[1];
+      packet_in_ready && packet_complete && dr_shift[1];
   assign packet_write_data = dr_shift[PACKET_DR_BITS-1:2];
-  assign packet_read = (state == UPDATE_DR) && (dr_select == DR_PACKET) && captured_out_valid;
+  assign packet_read = (state == UPDATE_DR) && (dr_select == DR_PACKET) && captured_out_valid &&
+      packet_out_valid;
 
   // TEST DATA OUTPUT
   always_ff @(negedge tck or negedge trst_n) begin

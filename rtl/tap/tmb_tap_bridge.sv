@@ -26,6 +26,7 @@ module tmb_tap_bridge
 );
 
   localparam int STATUS_DEPTH = 2;
+  localparam int STATUS_BOOT_DONE_BIT = 0;
   localparam int STATUS_READY_BIT = 2;
 
   // TAP RESET INTO CLK
@@ -111,24 +112,6 @@ module tmb_tap_bridge
 
   assign from_egress.ready = outbound_ready;
 
-  // PACKET READINESS
-  logic boot_done_tck;
-  logic packet_ready;
-
-  tmb_sync #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b0)
-  ) boot_sync (
-      .clk(tck),
-      .rst(tap_in_reset),
-      .async_in(boot_done),
-      .sync_out(boot_done_tck)
-  );
-
-  assign packet_ready = inbound_active && outbound_active && boot_done_tck;
-  assign packet_in_ready = packet_ready && inbound_ready;
-  assign packet_out_valid = packet_ready && outbound_valid;
-
   // STATUS SNAPSHOT
   // The core pushes its status whenever the two-entry FIFO has room, and the TCK side pops every
   // word into the snapshot. While the crossing is being cleared the snapshot reads zero.
@@ -136,8 +119,15 @@ module tmb_tap_bridge
   logic  status_active;
   logic  status_write_ready;
   logic  status_write_active;
+  word_t status_word;
   word_t status_data;
   word_t snapshot;
+
+  always_comb begin
+    status_word = status;
+    status_word[STATUS_BOOT_DONE_BIT] = boot_done;
+    status_word[STATUS_READY_BIT] = 1'b0;
+  end
 
   tmb_async_fifo #(
       .WIDTH(WORD_BITS),
@@ -148,7 +138,7 @@ module tmb_tap_bridge
       .write_flush(1'b0),
       .write_valid(1'b1),
       .write_ready(status_write_ready),
-      .write_data(status),
+      .write_data(status_word),
       .write_active(status_write_active),
       .read_clk(tck),
       .read_rst(tap_in_reset),
@@ -167,17 +157,29 @@ module tmb_tap_bridge
     end
   end
 
-  // Bit 2 is made here, because only the TCK side knows that the crossing is flushed.
+  // PACKET READINESS
+  // Boot done is taken from the snapshot and not from a synchronizer of its own, so every capture
+  // that shows PACKET ready also shows boot done, whatever the host did with TCK before it.
+  logic snapshot_boot_done;
+  logic packet_ready;
+
+  assign snapshot_boot_done = snapshot[STATUS_BOOT_DONE_BIT];
+  assign packet_ready = inbound_active && outbound_active && snapshot_boot_done;
+  assign packet_in_ready = packet_ready && inbound_ready;
+  assign packet_out_valid = packet_ready && outbound_valid;
+
   always_comb begin
     status_snapshot = snapshot;
     status_snapshot[STATUS_READY_BIT] = packet_ready;
   end
 
-  // The clk side reads only the FIFOs' data flags, the TCK side decides readiness
+  // The clk side reads only the FIFOs' data flags, the TCK side decides readiness. The core's own
+  // bits 0 and 2 are replaced above.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_flags;
   assign unused_flags = ^{inbound_read_active, outbound_write_active, status_write_ready,
-                          status_write_active};
+                          status_write_active, status[STATUS_BOOT_DONE_BIT],
+                          status[STATUS_READY_BIT], snapshot[STATUS_READY_BIT]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
