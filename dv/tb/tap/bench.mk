@@ -19,7 +19,8 @@ TAP_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.sv r
 TAP_TESTS := small:walk:1 small:walk:2 small:walk:3 small:status:1 small:status:2 \
 	small:packet:1 small:packet:2 small:packet:3 small:trst:1 small:trst:2 small:trst:3 \
 	small:tms_reset:1 small:tms_reset:2 small:tms_reset:3 small:core_reset:1 \
-	small:core_reset:2 small:core_reset:3 large:walk:4 large:packet:4 large:core_reset:4
+	small:core_reset:2 small:core_reset:3 small:status_offsets:1 small:status_offsets:2 \
+	small:status_offsets:3 large:walk:4 large:packet:4 large:core_reset:4
 TAP_FIFO_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24 25 26 27 28 \
 	29 30 31 32 33 34 35 36 37 38 39 40
 TAP_FIFO_PHASE_SEEDS := 1 2

@@ -169,6 +169,143 @@ module tb_tap;
   int capture_epoch;
   logic first_bit;
 
+  // CAPTURE RULES
+  // The snapshot shown by a capture was taken after the twelfth rising edge of TCK before it, and
+  // STATUS reads zero for at most 32 rising edges after a reset of either side ends.
+  localparam int SNAPSHOT_AGE = 12;
+  localparam int CLEAR_EDGES = 32;
+  localparam int EDGE_RING = 256;
+  localparam int HISTORY_BITS = 16;
+
+  typedef struct {
+    int unsigned cycle;
+    realtime     taken;
+    word_t       word;
+    bit          in_reset;
+  } sample_t;
+
+  typedef struct {
+    realtime at;
+    int      edge_index;
+    realtime age_start;      // the edge SNAPSHOT_AGE edges back
+    bit      reset_recent;   // a reset of either side in effect within CLEAR_EDGES edges
+    bit      reset_in_age;   // a core reset began after age_start
+    bit      boot_seen;      // boot done sampled high by the core after age_start
+    bit      boot_steady;    // boot done high since before age_start
+    bit      inbound_empty;
+    word_t   status_seen;    // STATUS as a capture at the same edge would show it
+  } capture_t;
+
+  realtime edge_times[EDGE_RING];
+  int edge_count = 0;
+  sample_t history[1 << HISTORY_BITS];
+  bit status_timestamp = 1'b0;  // bits 31:8 of the core status count clk cycles
+  int unsigned clk_cycle = 1;
+  realtime boot_last_high = -1.0;
+  realtime core_reset_start = -1.0;
+  realtime core_reset_end = -1.0;
+  realtime tap_reset_end = -1.0;
+  capture_t captured;
+  int oldest_age = 0;
+  int longest_clear = 0;
+
+  always @(posedge rst) core_reset_start = $realtime;
+  always @(negedge rst) core_reset_end = $realtime;
+  always @(negedge tap_in_reset) tap_reset_end = $realtime;
+
+  // Every core status word by its cycle count, as the bridge must write it
+  always @(posedge clk) begin
+    if (boot_done) begin
+      boot_last_high = $realtime;
+    end
+    if (status_timestamp) begin
+      history[status[8+:HISTORY_BITS]] = '{
+          cycle: 32'(status[31:8]),
+          taken: $realtime,
+          word: {status[31:3], 1'b0, status[1], boot_done},
+          in_reset: rst
+      };
+      clk_cycle++;
+      status <= {24'(clk_cycle), 8'($urandom)};
+    end
+  end
+
+  // Time of the rising edge that came a number of edges before edge index
+  function automatic realtime edge_back(int index, int edges);
+    if (index < edges) begin
+      return -1.0e30;
+    end
+    return edge_times[(index-edges)%EDGE_RING];
+  endfunction
+
+  // Rising edges of TCK from a moment up to and including the captured one
+  function automatic int edges_since(realtime moment);
+    for (int edges = 1; edges < EDGE_RING / 2; edges++) begin
+      if (edge_back(captured.edge_index, edges) <= moment) begin
+        return edges;
+      end
+    end
+    return EDGE_RING / 2;
+  endfunction
+
+  function automatic void record_capture();
+    realtime clear_start;
+    clear_start = edge_back(edge_count, CLEAR_EDGES);
+    captured.at = $realtime;
+    captured.edge_index = edge_count;
+    captured.age_start = edge_back(edge_count, SNAPSHOT_AGE);
+    captured.reset_recent = rst || tap_in_reset || core_reset_end > clear_start ||
+        tap_reset_end > clear_start;
+    captured.reset_in_age = core_reset_start > captured.age_start;
+    captured.boot_seen = boot_last_high > captured.age_start;
+    captured.boot_steady = boot_done && boot_rise < captured.age_start;
+    captured.inbound_empty = inbound_expected.size() == 0;
+    captured.status_seen = status_snapshot;
+  endfunction
+
+  function automatic void check_status_capture(word_t value);
+    sample_t sample;
+    int age;
+    if (value == '0) begin
+      age = edges_since(core_reset_end > tap_reset_end ? core_reset_end : tap_reset_end);
+      if (!rst && age > longest_clear) begin
+        longest_clear = age;
+      end
+      check(captured.reset_recent, "STATUS reads zero with no reset in the last 32 TCK cycles");
+      return;
+    end
+    sample = history[value[8+:HISTORY_BITS]];
+    if (sample.cycle != 32'(value[31:8])) begin
+      check(0, $sformatf("STATUS %h is no word of the core", value));
+      return;
+    end
+    age = edges_since(sample.taken);
+    if (age > oldest_age) begin
+      oldest_age = age;
+    end
+    check(sample.taken > captured.age_start, $sformatf(
+          "STATUS %h shows a snapshot %0d TCK cycles old", value, age));
+    check(!sample.in_reset, $sformatf("STATUS %h taken during a core reset", value));
+    check({value[31:3], 1'b0, value[1:0]} == sample.word, $sformatf(
+          "STATUS %h, core word of that cycle %h", value, sample.word));
+    check(!value[2] || value[0], $sformatf("STATUS %h shows PACKET ready without boot done", value
+          ));
+    check(value[2] || !value[0] || captured.reset_recent, $sformatf(
+          "STATUS %h shows boot done and no PACKET ready long after any reset", value));
+  endfunction
+
+  function automatic void check_packet_capture(bit in_ready, bit out_valid);
+    check(!out_valid, "PACKET out_valid with no response sent");
+    if (in_ready) begin
+      check(captured.boot_seen, "PACKET ready with boot done low through the last 12 TCK cycles");
+      check(captured.status_seen[2] && captured.status_seen[0], $sformatf(
+            "PACKET ready while STATUS reads %h", captured.status_seen));
+    end else begin
+      check(!captured.boot_steady || captured.reset_recent || !captured.inbound_empty,
+            "PACKET not ready with boot done steady and no reset");
+    end
+  endfunction
+
   // HOST SIDE
   ref_state_e model = S_RESET;
   int session = 0;  // advanced by every TAP reset
@@ -202,6 +339,7 @@ module tb_tap;
     if (model == S_CAPTURE_DR) begin
       shift_bits = 0;
       capture_epoch = core_epoch;
+      record_capture();
     end
     if (model == S_SHIFT_DR) begin
       if (shift_bits == 0) begin
@@ -211,13 +349,15 @@ module tb_tap;
     end
     if (model == S_UPDATE_DR && pending_armed) begin
       if (first_bit && pending_in_valid && shift_bits >= PACKET_DR_BITS &&
-          capture_epoch == core_epoch) begin
+          capture_epoch == core_epoch && !captured.reset_in_age) begin
         inbound_expected.push_back('{data: pending_word, session: session, core_epoch: core_epoch
                                    });
         inbound_sent++;
       end
       pending_armed = 1'b0;
     end
+    edge_times[edge_count%EDGE_RING] = $realtime;
+    edge_count++;
     tck   = 1'b1;
     model = successor[model][tms_value];
     if (model == S_RESET) begin
@@ -430,12 +570,13 @@ module tb_tap;
   // Boot follows every core reset after a delay
   int boot_delay = 16;
   int boot_count = 0;
+  bit boot_hold = 1'b0;
 
   always @(posedge clk) begin
     if (rst) begin
       boot_done <= 1'b0;
       boot_count = 0;
-    end else if (!boot_done) begin
+    end else if (!boot_done && !boot_hold) begin
       boot_count++;
       if (boot_count >= boot_delay) begin
         boot_done <= 1'b1;
@@ -614,7 +755,7 @@ module tb_tap;
       status = $urandom;
       repeat (10) step(1'b0);
       dr_scan32('0, value);
-      check(value == {status[31:3], 1'b1, status[1:0]}, $sformatf(
+      check(value == {status[31:3], 1'b1, status[1], 1'b1}, $sformatf(
             "STATUS %h, core status %h", value, status));
     end
     // During a core reset the snapshot reads zero and PACKET is not ready
@@ -634,7 +775,222 @@ module tb_tap;
     wait (boot_done);
     repeat (10) step(1'b0);
     dr_scan32('0, value);
-    check(value == {status[31:3], 1'b1, status[1:0]}, "STATUS after core reset");
+    check(value == {status[31:3], 1'b1, status[1], 1'b1}, "STATUS after core reset");
+  endtask
+
+  // CAPTURES AT EVERY OFFSET
+  int offset_captures = 0;
+  int ready_captures = 0;
+
+  task automatic goto_capture();
+    while (model != S_CAPTURE_DR) begin
+      step(model == S_SELECT_DR || model == S_RESET ? 1'b0 : 1'b1);
+    end
+  endtask
+
+  // One scan from Capture-DR with every bit shifted, ending in Exit1-DR
+  task automatic offset_scan(input bit packet);
+    logic value;
+    logic [PACKET_DR_BITS-1:0] shifted;
+    logic [PACKET_DR_BITS-1:0] seen;
+    int bits;
+    bits = packet ? PACKET_DR_BITS : STATUS_DR_BITS;
+    shifted = {32'($urandom), 1'($urandom), 1'b0};
+    seen = '0;
+    if (packet) begin
+      pending_armed = 1'b1;
+      pending_in_valid = shifted[1];
+      pending_word = shifted[PACKET_DR_BITS-1:2];
+    end
+    tck_cycle(1'b0, 1'b0, value);
+    for (int i = 0; i < bits; i++) begin
+      tck_cycle(i == bits - 1, shifted[i], value);
+      seen[i] = value;
+    end
+    if (packet) begin
+      check_packet_capture(seen[0], seen[1]);
+      ready_captures += int'(seen[0]);
+    end else begin
+      check_status_capture(seen[31:0]);
+      ready_captures += int'(seen[2]);
+    end
+    offset_captures++;
+  endtask
+
+  task automatic train(input bit packet, input int scans);
+    repeat (scans) begin
+      goto_capture();
+      offset_scan(packet);
+    end
+  endtask
+
+  task automatic start_core_reset();
+    @(negedge clk);
+    rst = 1'b1;
+    core_epoch++;
+    inbound_expected.delete();
+    outbound_expected.delete();
+  endtask
+
+  task automatic end_core_reset();
+    @(negedge clk);
+    rst = 1'b0;
+  endtask
+
+  task automatic offsets_pass(input bit packet);
+    int period;
+    realtime start;
+    period = (packet ? PACKET_DR_BITS : STATUS_DR_BITS) + 4;
+    goto_idle();
+    select(packet ? IR_PACKET : IR_STATUS);
+
+    // Boot done rising at every quarter TCK period of one capture period
+    for (int offset = 0; offset < 4 * period; offset++) begin
+      boot_hold  = 1'b1;
+      boot_delay = 1;
+      core_reset($urandom_range(4, 1));
+      train(packet, 2);
+      fork
+        begin
+          #(offset * tck_half / 2);
+          boot_hold = 1'b0;
+        end
+        train(packet, 3);
+      join
+    end
+
+    // A core reset ending at every quarter TCK period, with boot in 1 to 60 clocks
+    for (int offset = 0; offset < 4 * period; offset++) begin
+      boot_delay = $urandom_range(60, 1);
+      start = $realtime;
+      fork
+        begin
+          #($urandom_range(31, 0) * tck_half / 2);
+          start_core_reset();
+          #(start + 16 * tck_half + offset * tck_half / 2 - $realtime);
+          end_core_reset();
+        end
+        train(packet, 4);
+      join
+    end
+
+    // TCK stopped in five states, with an event of each kind while it stands
+    for (int round = 0; round < 50; round++) begin
+      int stop_state;
+      int event_kind;
+      stop_state = round % 5;
+      event_kind = (round / 5) % 5;
+      boot_delay = $urandom_range(60, 1);
+      if (event_kind == 1) begin
+        boot_hold = 1'b1;
+        core_reset($urandom_range(4, 1));
+        train(packet, 2);
+      end else begin
+        train(packet, 1);
+      end
+      unique case (stop_state)
+        0: begin
+          step(1'b1);
+          step(1'b0);
+        end
+        1: begin
+          step(1'b1);
+          step(1'b1);
+        end
+        2: begin
+          step(1'b1);
+          step(1'b1);
+          step(1'b0);
+        end
+        3: step(1'b0);
+        default: step(1'b1);
+      endcase
+      unique case (event_kind)
+        0: repeat ($urandom_range(3000, 20)) @(posedge clk);
+        1: begin
+          repeat ($urandom_range(1000, 1)) @(posedge clk);
+          boot_hold = 1'b0;
+          repeat ($urandom_range(1000, 1)) @(posedge clk);
+        end
+        2: begin
+          repeat ($urandom_range(1000, 1)) @(posedge clk);
+          start_core_reset();
+          repeat ($urandom_range(40, 1)) @(negedge clk);
+          end_core_reset();
+          repeat ($urandom_range(1000, 80)) @(posedge clk);
+        end
+        3: begin
+          repeat ($urandom_range(1000, 1)) @(posedge clk);
+          start_core_reset();
+          repeat ($urandom_range(1000, 1)) @(negedge clk);
+        end
+        default: begin
+          boot_hold = 1'b1;
+          repeat ($urandom_range(1000, 1)) @(posedge clk);
+          start_core_reset();
+          repeat ($urandom_range(40, 1)) @(negedge clk);
+          end_core_reset();
+          repeat ($urandom_range(1000, 1)) @(posedge clk);
+        end
+      endcase
+      fork
+        begin
+          #($urandom_range(80, 0) * tck_half / 2);
+          if (rst) begin
+            end_core_reset();
+          end
+          boot_hold = 1'b0;
+        end
+        train(packet, 4);
+      join
+    end
+
+    // Captures straight after trst_n, with boot done rising at random around them
+    for (int round = 0; round < 24; round++) begin
+      train(packet, 1);
+      if (round % 2 == 1) begin
+        boot_hold  = 1'b1;
+        boot_delay = 1;
+        core_reset($urandom_range(8, 1));
+      end
+      pulse_trst();
+      fork
+        begin
+          #($urandom_range(160, 0) * tck_half / 2);
+          boot_hold = 1'b0;
+        end
+        begin
+          step(1'b0);
+          select(packet ? IR_PACKET : IR_STATUS);
+          train(packet, 3);
+        end
+      join
+    end
+
+    // Every word of a scan that found its slot reaches the framer
+    step(1'b1);
+    step(1'b0);
+    repeat (200) @(posedge clk);
+    check(inbound_expected.size() == 0, $sformatf("%0d inbound words lost", inbound_expected.size()
+          ));
+  endtask
+
+  task automatic test_status_offsets();
+    framer_stall = 1'b0;
+    egress_enable = 1'b0;
+    status = {24'(clk_cycle), 8'h00};
+    status_timestamp = 1'b1;
+    boot_delay = 16;
+    pulse_trst();
+    goto_idle();
+    wait (boot_done);
+    offsets_pass(1'b0);
+    offsets_pass(1'b1);
+    check(ready_captures > offset_captures / 4 && ready_captures < offset_captures, $sformatf(
+          "PACKET ready in %0d of %0d captures", ready_captures, offset_captures));
+    check(inbound_received > 100, $sformatf("only %0d inbound words", inbound_received));
+    $display("%0d captures, %0d ready, snapshot age up to %0d TCK cycles, zero up to %0d",
+             offset_captures, ready_captures, oldest_age, longest_clear);
   endtask
 
   // MAIN
@@ -666,6 +1022,7 @@ module tb_tap;
       "tms_reset": test_packet(2);
       "core_reset": test_packet(3);
       "status": test_status();
+      "status_offsets": test_status_offsets();
       default: check(0, {"unknown test ", test_name});
     endcase
     $display("%0d checks, %0d errors", checks, errors);
