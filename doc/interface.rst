@@ -1455,8 +1455,10 @@ in_valid is 1. Otherwise the reservation is released and the word is discarded. 
 word is removed from the outbound FIFO at Update-DR when out_valid was captured as 1. So the host learns
 the fate of each word in the scan that carries it, and a host that shifts fewer than 34 bits loses the
 captured response word. A scan that shifts fewer than 34 bits writes nothing. A scan that ends in
-Test-Logic-Reset writes and removes nothing, and a core reset between Capture-DR and Update-DR loses the
-word. A host fetches responses by shifting words with in_valid 0.
+Test-Logic-Reset writes and removes nothing. A core reset that begins between Capture-DR and Update-DR,
+or after the twelfth rising edge of TCK before Capture-DR, loses the word even when in_ready was captured
+as 1, because the capture may not have seen it yet (see the capture rules below). A host fetches
+responses by shifting words with in_valid 0.
 
 .. list-table:: STATUS register
    :header-rows: 1
@@ -1468,7 +1470,7 @@ word. A host fetches responses by shifting words with in_valid 0.
    * - 1
      - boot error
    * - 2
-     - PACKET ready: the crossing is flushed and boot is done
+     - PACKET ready: bit 0 is set and neither TAP FIFO is being cleared
    * - 3
      - some array is running
    * - 4
@@ -1482,10 +1484,34 @@ word. A host fetches responses by shifting words with in_valid 0.
    * - 31:24
      - zero
 
-The core refreshes the snapshot continuously through a handshake, so Capture-DR never waits on ``clk``.
-The handshake moves only while TCK runs, so after TCK has been stopped the host should give about 8 TCK
-cycles in Run-Test/Idle before capturing STATUS. Bit 2 is made on the TCK side, which alone knows that
-the crossing is flushed.
+Capture rules
+~~~~~~~~~~~~~
+
+The core offers its status word to a two-entry crossing FIFO in every ``clk`` cycle in which there is
+room, and the TCK side moves each word it receives into a snapshot register. Capture-DR of STATUS loads
+that register, so it never waits on ``clk``. Bit 0 of the snapshot is the core's ``boot_done`` of the same
+cycle as the other bits. Bit 2 and PACKET's in_ready and out_valid are made on the TCK side from bit 0
+of the same snapshot and from the state of the two PACKET FIFOs, which only the TCK side knows.
+
+The words move only on TCK edges, so the age of a snapshot is counted in rising edges of TCK and not in
+time. The following holds for every capture, whatever the host has done with TCK before it, with no idle
+cycles and in the first cycles after TCK starts again:
+
+* Unless STATUS reads zero after a reset, every bit except bit 2 comes from the core's status word of
+  one ``clk`` cycle, taken after the twelfth rising edge of TCK before the capturing edge.
+* Bit 2 is 1 only when bit 0 of the same capture is 1. PACKET captures in_ready or out_valid as 1 only
+  when a STATUS capture on the same edge would show bits 0 and 2 as 1.
+* After ``rst_n`` or a TAP reset, STATUS reads zero while the crossing is cleared, and reads the core's
+  word again by the 32nd rising edge of TCK after the last reset ends (``rst_n`` released, or the TAP
+  out of Test-Logic-Reset).
+* When no reset has ended in the last 32 rising edges, bit 2 equals bit 0, and PACKET captures in_ready
+  as 1 when the core's ``boot_done`` has been high since before the twelfth rising edge and the inbound
+  FIFO has room.
+
+So a capture made soon after TCK restarts can show the status from before the stop, and a capture in the
+first 12 TCK cycles after ``rst_n`` falls can still show bits 2:0 as they were before the reset. A host
+that wants the present status lets 12 rising edges of TCK pass, in any states, before the capturing
+edge. No idle cycles are needed for a consistent capture.
 
 Where requests meet
 -------------------
