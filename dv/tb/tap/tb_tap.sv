@@ -266,7 +266,13 @@ module tb_tap;
   function automatic void check_status_capture(word_t value);
     sample_t sample;
     int age;
-    if (value == '0) begin
+    check(!value[2] || value[0], $sformatf("STATUS %h shows PACKET ready without boot done", value
+          ));
+    check(value[2] || !value[0] || captured.reset_recent, $sformatf(
+          "STATUS %h shows boot done and no PACKET ready long after any reset", value));
+
+    // Zero while the crossing is cleared
+    if ({value[31:3], value[1:0]} == '0) begin
       age = edges_since(core_reset_end > tap_reset_end ? core_reset_end : tap_reset_end);
       if (!rst && age > longest_clear) begin
         longest_clear = age;
@@ -274,6 +280,8 @@ module tb_tap;
       check(captured.reset_recent, "STATUS reads zero with no reset in the last 32 TCK cycles");
       return;
     end
+
+    // Otherwise the core's word of one clk cycle
     sample = history[value[8+:HISTORY_BITS]];
     if (sample.cycle != 32'(value[31:8])) begin
       check(0, $sformatf("STATUS %h is no word of the core", value));
@@ -288,10 +296,6 @@ module tb_tap;
     check(!sample.in_reset, $sformatf("STATUS %h taken during a core reset", value));
     check({value[31:3], 1'b0, value[1:0]} == sample.word, $sformatf(
           "STATUS %h, core word of that cycle %h", value, sample.word));
-    check(!value[2] || value[0], $sformatf("STATUS %h shows PACKET ready without boot done", value
-          ));
-    check(value[2] || !value[0] || captured.reset_recent, $sformatf(
-          "STATUS %h shows boot done and no PACKET ready long after any reset", value));
   endfunction
 
   function automatic void check_packet_capture(bit in_ready, bit out_valid);
