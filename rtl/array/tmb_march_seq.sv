@@ -186,6 +186,17 @@ module tmb_march_seq
   assign pause_end = pause_active && pause_done;
   assign element_advance = (issue && element_done) || pause_end;
 
+  // RUN END
+  // A pause after the final operation leaves nothing to stop in front of, so a stop request that
+  // meets it is kept as the cause for DONE, the same as one that meets the drain.
+  logic final_issue;
+  logic trailing_pause;
+  logic run_closing;
+
+  assign final_issue = final_valid && element_index == final_element && element_done;
+  assign trailing_pause = in_pause && (!final_valid || element_index > final_element);
+  assign run_closing = at_end || trailing_pause;
+
   // DRAIN
   // DONE and STOPPED wait one clock more than the wrapper's busy. The fail capture registers the
   // halt of the last compare once, so the stop cause is complete in the clock that enters them.
@@ -341,7 +352,7 @@ module tmb_march_seq
         end
 
         ARRAY_RUNNING: begin
-          if (at_end) begin
+          if (run_closing) begin
             if (stop_request && stop_cause == STOP_NONE) begin
               stop_cause <= request_cause;
             end
@@ -353,9 +364,7 @@ module tmb_march_seq
               stop_pending <= 1'b0;
               if (stop_pending || stop_request) begin
                 stop_cause <= stop_pending ? pending_cause : request_cause;
-                if (!next_is_end) begin
-                  state <= ARRAY_STOPPING;
-                end
+                state <= ARRAY_STOPPING;
               end
             end else if (stop_request && !stop_pending) begin
               stop_pending  <= 1'b1;
@@ -367,7 +376,7 @@ module tmb_march_seq
           end else if (issue && (|address_hit)) begin
             stop_cause   <= address_cause;
             address_stop <= 1'b1;
-            if (!(element_done && next_is_end)) begin
+            if (!final_issue) begin
               state <= ARRAY_STOPPING;
             end
           end
@@ -496,7 +505,7 @@ module tmb_march_seq
   assign test.element = element_index;
   assign test.op = op_index;
   assign test.bp_pending = row_match & ctrl.bp_data;
-  assign test.last = final_valid && element_index == final_element && element_done;
+  assign test.last = final_issue;
 
   // FAIL CAPTURE FEEDBACK
   assign fail_fb.reserve = (issue && diagnosis) ? slots_needed : 2'd0;

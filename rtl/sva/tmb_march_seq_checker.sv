@@ -8,6 +8,8 @@ module tmb_march_seq_checker
     input logic                             power_request,
     input logic                             start,
     input logic                             stop,
+    input logic                             resume,
+    input logic                             clear,
     input logic                             halt,
     input logic                             diagnosis,
     input logic                             raw_view,
@@ -15,6 +17,7 @@ module tmb_march_seq_checker
     input logic                             paired_row,
     input logic                             active,
     input logic                             valid,
+    input logic                             last,
     input op_kind_e                         kind,
     input logic                             busy,
     input logic         [              1:0] reserve,
@@ -113,6 +116,36 @@ module tmb_march_seq_checker
   ))
   else $error("tmb_march_seq: stop cause or point changed while stopped");
 
+  // STATE AND CAUSE TOGETHER
+  // A READ_STATUS snapshot takes the state and the stop fields in one clock, so the fields may only
+  // move in a clock that moves the state, or right after a START, RESUME or CLEAR.
+  assert property (@(posedge clk) disable iff (rst) !$stable(
+      {stop_cause, stop_element, stop_op, stop_row}
+  ) |-> !$stable(
+      state
+  ) || $past(
+      start || resume || clear
+  ))
+  else $error("tmb_march_seq: stop cause or point changed without a state change");
+
+  assert property (@(posedge clk) disable iff (rst)
+      state == ARRAY_STOPPING |=> state inside {ARRAY_STOPPING, ARRAY_STOPPED})
+  else $error("tmb_march_seq: STOPPING left for a state other than STOPPED");
+
+  // A stop whose point lies past the last operation ends the run in DONE
+  logic last_issued;
+
+  always_ff @(posedge clk) begin
+    if (rst || start || resume) begin
+      last_issued <= 1'b0;
+    end else if (valid && last) begin
+      last_issued <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) state == ARRAY_STOPPED |-> !last_issued)
+  else $error("tmb_march_seq: STOPPED after the last operation issued");
+
   // SPARE PARTNER FLAG
   assert property (@(posedge clk) disable iff (rst) paired_row == (raw_view && ((row >> 1) == '0)))
   else $error("tmb_march_seq: spare partner flag out of step with the row");
@@ -130,6 +163,8 @@ bind tmb_march_seq tmb_march_seq_checker march_seq_checker (
     .power_request(ctrl.power_request),
     .start(ctrl.start),
     .stop(ctrl.stop),
+    .resume(ctrl.resume),
+    .clear(ctrl.clear),
     .halt(fail_fb.halt),
     .diagnosis(diagnosis),
     .raw_view(raw_view),
@@ -137,6 +172,7 @@ bind tmb_march_seq tmb_march_seq_checker march_seq_checker (
     .paired_row(paired_row),
     .active(test.active),
     .valid(test.valid),
+    .last(test.last),
     .kind(test.kind),
     .busy(test.busy),
     .reserve(fail_fb.reserve),
