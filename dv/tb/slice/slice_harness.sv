@@ -1635,12 +1635,221 @@ module slice_harness
     end_test();
   endtask
 
+  // END OF RUN SWEEP
+  // A STOP, a stop on fail, or an address or data breakpoint is placed at every offset around the
+  // final read, alone and in pairs. The STOP follows the node controller's rule: it is decoded in
+  // one clock and reaches the sequencer in the next, and only while the last operation is still to
+  // issue in the decode clock.
+  int sweep_stop_left;  // operations left after the decode clock, or -1 for no STOP
+  int sweep_issued;
+  bit sweep_last_seen;
+  bit sweep_stop_due;
+  bit pair_watch;
+  bit pair_valid;
+  bit pair_pulse;
+  array_state_e pair_state;
+  stop_cause_e pair_cause;
+  logic [ELEMENT_BITS-1:0] pair_element;
+  logic [OP_INDEX_BITS-1:0] pair_op;
+  logic [ROW_BITS-1:0] pair_row;
+
+  always @(posedge clk) begin
+    if (rst || ctrl.start) begin
+      sweep_issued    = 0;
+      sweep_last_seen = 1'b0;
+      sweep_stop_due  = 1'b0;
+    end else begin
+      if (test.valid) sweep_issued++;
+      if (test.valid && test.last) sweep_last_seen = 1'b1;
+      if (sweep_stop_left > 0 && !sweep_last_seen &&
+          sweep_issued == reference.op_count - sweep_stop_left &&
+          (ctrl.state == ARRAY_RUNNING || ctrl.state == ARRAY_WAITING)) begin
+        sweep_stop_due  = 1'b1;
+        sweep_stop_left = -1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (sweep_stop_due) begin
+      ctrl.stop = 1'b1;
+      sweep_stop_due = 1'b0;
+    end else if (pair_watch) begin
+      ctrl.stop = 1'b0;
+    end
+  end
+
+  // STATE AND CAUSE PAIR
+  // Sampled every clock as a READ_STATUS snapshot would take them. The stop cause and point change
+  // only in a clock in which the state changes too, apart from START, RESUME and CLEAR.
+  function automatic bit operation_left();
+    for (int i = issue_index; i < reference.entries.size(); i++) begin
+      if (!reference.entries[i].pause) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    array_state_e state;
+    bit changed;
+    state = ctrl.state;
+    if (!pair_watch || rst) begin
+      pair_valid = 1'b0;
+    end else begin
+      changed = ctrl.stop_cause != pair_cause || ctrl.stop_element != pair_element ||
+          ctrl.stop_op != pair_op || ctrl.stop_row != pair_row;
+      if (pair_valid && !pair_pulse) begin
+        if (changed && state == pair_state) begin
+          error($sformatf(
+                "stop cause went from %s to %s while the array stayed %s",
+                pair_cause.name(),
+                ctrl.stop_cause.name(),
+                state.name()
+                ));
+        end
+        if (pair_state == ARRAY_STOPPING && state != ARRAY_STOPPING && state != ARRAY_STOPPED) begin
+          error($sformatf("array went from STOPPING to %s", state.name()));
+        end
+        if (state == ARRAY_STOPPED && pair_state != ARRAY_STOPPED && !operation_left()) begin
+          error("array STOPPED with no operation left to resume");
+        end
+        if (state == ARRAY_DONE && pair_state != ARRAY_DONE && cause_locked) begin
+          if (ctrl.stop_cause != expected_cause) begin
+            error($sformatf(
+                  "first DONE clock shows stop cause %s, expected %s",
+                  ctrl.stop_cause.name(),
+                  expected_cause.name()
+                  ));
+          end
+          if (ctrl.stop_element != '0 || ctrl.stop_op != '0 || ctrl.stop_row != '0) begin
+            error("stop past the last operation reports a stop point other than zero at DONE");
+          end
+        end
+      end
+      if ((state == ARRAY_DONE || state == ARRAY_STOPPED) && fail_fb.halt) begin
+        error($sformatf("halt reached a %s array", state.name()));
+      end
+      pair_valid = 1'b1;
+      pair_pulse = ctrl.start || ctrl.resume || ctrl.clear;
+      pair_state = state;
+      pair_cause = ctrl.stop_cause;
+      pair_element = ctrl.stop_element;
+      pair_op = ctrl.stop_op;
+      pair_row = ctrl.stop_row;
+    end
+  end
+
+  typedef enum int {
+    SWEEP_FAIL,
+    SWEEP_DATA_BP,
+    SWEEP_ADDRESS_BP
+  } sweep_source_e;
+
+  // Write 0 up, then reads up, with a write after each read, one trailing pause or two
+  function automatic void sweep_algorithm(int shape);
+    int kinds[8];
+    bit polarities[8];
+    algorithm.delete();
+    kinds = '{default: int'(OP_KIND_WRITE)};
+    polarities = '{default: 1'b0};
+    algorithm.push_back(march_element(ORDER_UP, 1, kinds, polarities));
+    kinds[0] = int'(OP_KIND_READ);
+    polarities[1] = 1'b1;
+    algorithm.push_back(march_element(ORDER_UP, shape == 1 ? 2 : 1, kinds, polarities));
+    if (shape == 2) algorithm.push_back(pause_element(3));
+    if (shape == 3) begin
+      algorithm.push_back(pause_element(1));
+      algorithm.push_back(pause_element(4));
+    end
+    stride = 0;
+  endfunction
+
+  // One run: the source placed on the row `distance` reads before the final one, and a STOP with
+  // `stop_left` operations left after its decode clock (0 for none)
+  task automatic sweep_run(int shape, sweep_source_e source, int distance, int stop_left);
+    int row;
+    row = DEPTH - 1 - distance;
+    test_name = $sformatf(
+        "end_sweep shape %0d %s distance %0d stop_left %0d",
+        shape,
+        source.name(),
+        distance,
+        stop_left
+    );
+    set_knobs_default();
+    clear_faults();
+    ctrl.bp_valid = '0;
+    ctrl.bp_data  = '0;
+    sweep_algorithm(shape);
+    knob_check_gaps = 1'b0;
+    knob_arm_at = DEPTH;
+    unique case (source)
+      SWEEP_FAIL: begin
+        knob_stop_on_fail = 1'b1;
+        if (distance >= 0) main_faults.add(row, random.range(0, WIDTH - 1), 1'b1);
+      end
+      SWEEP_DATA_BP: begin
+        arm_valid = 2'b10;
+        arm_row[1] = ROW_BITS'(row);
+        arm_mask[1] = '1;
+        arm_data = 2'b10;
+        bp_value[1] = '0;
+        bp_mask[1] = (data_word_t'(1) << WIDTH) - 1;
+      end
+      default: begin
+        // The final read also fails, so its stop on fail meets the breakpoint's stop
+        knob_stop_on_fail = 1'b1;
+        main_faults.add(DEPTH - 1, random.range(0, WIDTH - 1), 1'b1);
+        arm_valid   = 2'b01;
+        arm_row[0]  = ROW_BITS'(row);
+        arm_mask[0] = '1;
+      end
+    endcase
+    sweep_stop_left = (stop_left > 0) ? stop_left : -1;
+    pair_watch = 1'b1;
+    run_algorithm(0, 1'b0);
+    pair_watch = 1'b0;
+    sweep_stop_left = -1;
+    ctrl.stop = 1'b0;
+    if (ctrl.state != ARRAY_DONE) error("array not DONE at the end of the run");
+    pulse(ctrl.clear);
+  endtask
+
+  task automatic test_end_sweep(int shape, sweep_source_e source);
+    int distances;
+    string name;
+    name = $sformatf("end_of_run_sweep_shape%0d_%0s", shape, source.name());
+    begin_test(name);
+    // The fail's halt comes 3 + LATENCY clocks after its read issues, so distances up to 12 put
+    // it at every clock from well before the STOP to well after the last issue
+    distances = (source == SWEEP_FAIL) ? 12 : 4;
+    for (int distance = (source == SWEEP_FAIL) ? -1 : 0; distance <= distances; distance++) begin
+      for (int stop_left = 0; stop_left <= 8; stop_left++) begin
+        sweep_run(shape, source, distance, stop_left);
+      end
+    end
+    test_name = name;
+    end_test();
+  endtask
+
+  task automatic end_of_run_sweeps();
+    // The sweep runs on the short arrays only, where a run is a few hundred clocks
+    if (BIG) return;
+    for (int shape = 0; shape < 4; shape++) begin
+      test_end_sweep(shape, SWEEP_FAIL);
+      test_end_sweep(shape, SWEEP_DATA_BP);
+      test_end_sweep(shape, SWEEP_ADDRESS_BP);
+    end
+  endtask
+
   // TEST PROGRAM
   initial begin
     passed = 0;
     failed = 0;
     finished = 1'b0;
     watch_status = 1'b0;
+    pair_watch = 1'b0;
+    sweep_stop_left = -1;
     cycle = 0;
     issue_index = 0;
     result_index = 0;
@@ -1678,6 +1887,7 @@ module slice_harness
     test_stop_in_pause(1'b1);
     test_pauses();
     test_reset_mid_run();
+    end_of_run_sweeps();
     for (int i = 0; i < RANDOM_RUNS; i++) test_random(i);
 
     finished = 1'b1;
