@@ -889,7 +889,8 @@ operation, keeping its place in the power queue.
 How many operations issue after the one that causes a stop at compare (a failing read with stop on
 fail, or a data breakpoint) is set by the pipeline and is not fixed here. A fail or breakpoint stop
 whose stop point lies past the last operation leaves the array DONE, still reporting the stop cause with
-a stop point of zero, and RESUME is then refused.
+a stop point of zero, and RESUME is then refused. This includes a stop requested during a pause that
+follows the last operation. The array stays RUNNING through that pause and enters DONE at its end.
 
 STOP acts on an array only while the last operation of its run is still to be issued. The last
 operation is the final operation of the last element that has operations, and a pause after it does
@@ -1019,7 +1020,11 @@ The response has a node word and five words per slot, slot 0 first.
 The stop cause and stop point are those of the latest stop of the run, and zero before its first stop.
 START and CLEAR_STATUS clear them, and CLEAR_STATUS also clears the run flags. An array enters DONE
 or STOPPED only after a fail or breakpoint stop from its last compare has reached it, so its stop
-cause and point never change while it stays DONE or STOPPED.
+cause and point never change while it stays DONE or STOPPED. A new stop is reported in the clock in
+which the array enters STOPPED or DONE, together with the state. While the array is STOPPING, or
+waits for the end of a pause with a stop requested, the fields still show the previous stop of the run.
+So the state and stop fields of one snapshot always belong together, whatever the order in which the
+end of the run and the stop requests arrive.
 Every word of the response is taken in the clock in which the node controller decodes the READ_STATUS,
 so the response shows the node as it was in that one clock. Commands decoded earlier at the node have
 taken effect in it and later ones have not. The dropped records and failing columns are taken one and
