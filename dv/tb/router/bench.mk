@@ -16,9 +16,10 @@ ROUTER_TESTS := small:random:1 small:random:2 small:random:3 small:random:4 smal
 	small:reset:43 small:tp_unicast:1 small:tp_broadcast:1 small:tp_scan:1 small:tp_response:1 \
 	small:latency:1 small:scan_hold:1 small:scan_tail:1 small:scan_tail:2 small:scan_tail:3 \
 	small:tail_stall:61 small:tail_stall:62 small:tail_stall:63 \
+	small:tail_hold:71 small:tail_hold:72 \
 	large:random:51 large:stall:52 large:reset:53 large:tp_unicast:1 large:tp_broadcast:1 \
 	large:tp_scan:1 large:tp_response:1 large:latency:1 large:scan_hold:1 large:scan_tail:1 \
-	large:tail_stall:64
+	large:tail_stall:64 large:tail_hold:73
 
 # Runs every test with the binaries under $(1), passing $(2) as extra arguments.
 define router_run

@@ -79,8 +79,8 @@ module tb_router;
     assign local_scan[n].ready = node_scan_accept[n];
     // The scan unit stalls only a packet's first word, for want of a free half. A tail stall
     // test holds off tails on a ready of their own.
-    assign node_scan_accept[n] = (tail_stall_percent != 0 && local_scan[n].flit.last
-        && !local_scan[n].flit.first) ? node_tail_ready[n]
+    assign node_scan_accept[n] = ((tail_stall_percent != 0 || tail_hold_min != 0)
+        && local_scan[n].flit.last && !local_scan[n].flit.first) ? node_tail_ready[n]
         : node_scan_ready[n] || (scan_unit_sink && !local_scan[n].flit.first);
     assign local_rsp[n].valid = node_rsp_valid[n];
     assign local_rsp[n].flit = node_rsp_flit[n];
@@ -134,6 +134,8 @@ module tb_router;
   int          scan_ready_percent;
   bit          scan_unit_sink;  // scan sinks take every word after a head at once
   int          tail_stall_percent;  // chance that a scan sink holds off a tail for a clock
+  int          tail_hold_min;  // clocks a scan sink holds off every tail, at least
+  int          tail_hold_spread;
   int          hold_max;
   int          response_packets;  // per node and upstream
   int          response_start_percent;
@@ -346,6 +348,19 @@ module tb_router;
   int                       link_word         [NODES];
   bit                       link_scan         [NODES];
 
+  // LONG TAIL HOLD
+  // Clocks left before a held tail is taken, or -1 with no tail held. A clock counts as a wait at
+  // the tail when the node holds its copy of the tail, the forward copy has sent every other word
+  // of that packet on link n+1, and the bench's count of that link's credits is at least two.
+  int                       tail_hold_left    [NODES];
+  int                       tails_long_held   [NODES];
+  int                       link_credits      [NODES];
+  bit                       link_open         [NODES];
+  int                       link_length       [NODES];
+  int                       wait_run          [NODES];
+  int                       wait_clocks       [NODES];
+  int                       wait_longest      [NODES];
+
   // THROUGHPUT
   // Index 0 to NODES-1 local command, NODES to 2*NODES-1 local scan, then the two return sinks
   localparam int POINTS = 2 * NODES + 2;
@@ -441,6 +456,14 @@ module tb_router;
         link_word[n] = 0;
         link_scan[n] = 1'b0;
         link_takers[n] = '0;
+        tail_hold_left[n] = -1;
+        link_credits[n] = (n == NODES - 1) ? RETURN_CMD_WORDS : CMD_WORDS;
+        link_open[n] = 1'b0;
+        link_length[n] = 0;
+        wait_run[n] = 0;
+        wait_clocks[n] = 0;
+        wait_longest[n] = 0;
+        tails_long_held[n] = 0;
         node_cmd_ready[n] <= 1'b0;
         node_scan_ready[n] <= 1'b0;
         node_tail_ready[n] <= 1'b0;
@@ -647,7 +670,21 @@ module tb_router;
           end
         end
         node_scan_ready[n] <= chance(scan_ready_percent);
-        node_tail_ready[n] <= !chance(tail_stall_percent);
+        if (tail_hold_min != 0) begin
+          if (node_scan_valid[n] && node_scan_accept[n] && node_scan_flit[n].last) begin
+            tail_hold_left[n] = -1;
+          end else if (node_scan_valid[n] && node_scan_flit[n].last && !node_scan_flit[n].first) begin
+            if (tail_hold_left[n] < 0) begin
+              tail_hold_left[n] = tail_hold_min + rand_below(tail_hold_spread + 1);
+              tails_long_held[n]++;
+            end else if (tail_hold_left[n] > 0) begin
+              tail_hold_left[n]--;
+            end
+          end
+          node_tail_ready[n] <= tail_hold_left[n] == 0;
+        end else begin
+          node_tail_ready[n] <= !chance(tail_stall_percent);
+        end
 
         // Scan tail order
         // The next router takes a word in the clock it is valid on the link. A scan tail for this
@@ -664,8 +701,10 @@ module tb_router;
             link_word[n]++;
           end
           if (link_word[n] == 1) begin
-            link_scan[n] = (command.opcode == OP_SCAN_DATA);
+            link_scan[n]   = (command.opcode == OP_SCAN_DATA);
+            link_length[n] = int'(command.length);
           end
+          link_open[n] = !cmd_flit[n+1].last;
           if (cmd_flit[n+1].last && link_word[n] != 0 && link_scan[n] && link_takers[n][n]) begin
             scan_tails_sent[n]++;
             if (scan_tails_sent[n] > taken_earlier) begin
@@ -673,6 +712,20 @@ module tb_router;
                    "router %0d sent scan tail %0d before its node took it", n, scan_tails_sent[n]));
             end
           end
+        end
+
+        // Wait of the forward copy at a held tail
+        link_credits[n] += int'(cmd_credit[n+1]) - int'(cmd_valid[n+1]);
+        if (node_scan_valid[n] && node_scan_flit[n].last && !node_scan_flit[n].first &&
+            !node_scan_accept[n] && link_open[n] && link_scan[n] && link_takers[n][n] &&
+            link_word[n] == link_length[n] && link_credits[n] >= 2) begin
+          wait_run[n]++;
+          wait_clocks[n]++;
+          if (wait_run[n] > wait_longest[n]) begin
+            wait_longest[n] = wait_run[n];
+          end
+        end else begin
+          wait_run[n] = 0;
         end
 
         // Scan hold of the node controller
@@ -820,6 +873,8 @@ module tb_router;
     hold_fixed = 1'b0;
     scan_unit_sink = 1'b0;
     tail_stall_percent = 0;
+    tail_hold_min = 0;
+    tail_hold_spread = 0;
     response_packets = 60;
     response_start_percent = 20;
     upstream_gap_percent = 20;
@@ -904,6 +959,23 @@ module tb_router;
         scan_max_payload = 24;
         broadcast_percent = 50;
         scan_ready_percent = 60;
+      end
+      "tail_hold": begin
+        // Every scan sink holds each tail for 40 to 160 clocks while the rest of the ring drains
+        // at once, so the forward copy waits at the tail with credits in hand.
+        scan_unit_sink = 1'b1;
+        tail_hold_min = 40;
+        tail_hold_spread = 120;
+        commands = 80;
+        scan_percent = 70;
+        scan_max_payload = 24;
+        broadcast_percent = 50;
+        scan_ready_percent = 100;
+        cmd_ready_percent = 100;
+        hold_max = 4;
+        source_gap_percent = 0;
+        return_drain_percent = 100;
+        watchdog_cycles = 400000;
       end
       "tp_unicast", "tp_broadcast", "tp_scan", "tp_response", "latency", "scan_hold":
       set_unstalled();
@@ -1024,6 +1096,34 @@ module tb_router;
         $display("scan tails checked against their node's copy: %0d", checked);
         if (checked == 0) begin
           fail("no scan tail passed a node that took the packet");
+        end
+      end
+      "tail_hold": begin
+        int checked;
+        int held;
+        int clocks;
+        int longest;
+        checked = 0;
+        held = 0;
+        clocks = 0;
+        longest = 0;
+        for (int n = 0; n < NODES; n++) begin
+          checked += scan_tails_sent[n];
+          held += tails_long_held[n];
+          clocks += wait_clocks[n];
+          if (wait_longest[n] > longest) begin
+            longest = wait_longest[n];
+          end
+        end
+        $display("scan tails checked: %0d, tails held long: %0d", checked, held);
+        $display("forward copy waiting at a held tail with credits: %0d clocks, longest %0d",
+                 clocks, longest);
+        if (checked < 20 || held < 20) begin
+          fail("fewer than 20 scan tails were held at a node that took the packet");
+        end
+        if (longest < tail_hold_min - 8) begin
+          fail($sformatf(
+               "no forward copy waited %0d clocks at a held tail with credits", tail_hold_min - 8));
         end
       end
       "tail_stall": begin
