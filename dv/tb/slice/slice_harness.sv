@@ -1781,6 +1781,8 @@ module slice_harness
     ctrl.bp_valid = '0;
     ctrl.bp_data  = '0;
     sweep_algorithm(shape);
+    knob_raw = random.chance(50);
+    knob_diagnosis = random.chance(50);
     knob_check_gaps = 1'b0;
     knob_arm_at = DEPTH;
     unique case (source)
