@@ -455,6 +455,10 @@ void ModelBridge::execute(Outstanding& item) {
       case TMB_OP_CLEAR_STATUS:
         watch = ArrayWatch{};
         watch.start_queued = item.queued;
+        if (opcode == TMB_OP_START) {
+          watch.elements = model_->nodes[index / build_.slots]->elements;
+          watch.stride_log2 = model_->nodes[index / build_.slots]->stride_log2;
+        }
         break;
       case TMB_OP_RESUME:
         watch.exact_stop_seen = false;
@@ -564,10 +568,17 @@ void ModelBridge::compare_status(const Outstanding& item, const Packet& seen) {
   }
 }
 
+const std::vector<uint32_t>& ModelBridge::run_elements(int index) const {
+  const ArrayWatch& watch = watches_[index];
+  return watch.elements.empty() ? model_->nodes[index / build_.slots]->elements : watch.elements;
+}
+
 uint64_t ModelBridge::op_position(int index, int element, int op, int row) const {
   const NodeModel& node = *model_->nodes[index / build_.slots];
   const SlotDesc& desc = build_.desc(index);
-  const std::vector<uint32_t>& elements = node.elements;
+  const ArrayWatch& watch = watches_[index];
+  const std::vector<uint32_t>& elements = watch.elements.empty() ? node.elements : watch.elements;
+  const int stride_log2 = watch.elements.empty() ? node.stride_log2 : watch.stride_log2;
   uint64_t position = 0;
   for (int e = 0; e < element && e < static_cast<int>(elements.size()); e++) {
     if (elements[e] & TMB_ELEMENT_PAUSE) continue;
@@ -584,7 +595,7 @@ uint64_t ModelBridge::op_position(int index, int element, int op, int row) const
     case TMB_ORDER_DOWN: step = depth - 1 - row; break;
     case TMB_ORDER_COMPLEMENT: step = row < depth / 2 ? 2 * row : 2 * (depth - 1 - row) + 1; break;
     default: {
-      const int k = node.stride_log2;
+      const int k = stride_log2;
       step = k == 0 ? row : (((row >> k) | (row << (bits - k))) & (depth - 1));
       break;
     }
@@ -740,7 +751,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
       const bool model_final = field(want[0], 8, 3) != 0 && field(want[0], 16, 7) == 0 && field(want[1], 0, 12) == 0;
       bool late_fail = false;
       if (target.run.stop_on_fail) {
-        const uint64_t end = op_position(index, static_cast<int>(model_->nodes[node]->elements.size()), 0, 0);
+        const uint64_t end = op_position(index, static_cast<int>(run_elements(index).size()), 0, 0);
         for (const Record& record : target.stream) {
           late_fail = late_fail || op_position(index, record.element, record.op, record.row) + kCompareWindow >= end;
         }
@@ -786,7 +797,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
     // Run cycles of a whole run without stops
     if (seen_state == TMB_ARRAY_DONE && watch.timing_stops == 0 && watch.exact_stops == 0 &&
         field(want[0], 0, 3) == TMB_ARRAY_DONE) {
-      const uint64_t ops = algorithm_cycles(model_->nodes[node]->elements, build_.slot[slot].depth);
+      const uint64_t ops = algorithm_cycles(run_elements(index), build_.slot[slot].depth);
       harness.check(seen[4] >= ops || seen[4] == 0xFFFFFFFFu,
                     where + " ran " + std::to_string(seen[4]) + " cycles, fewer than its " + std::to_string(ops) +
                         " operations");
@@ -987,6 +998,25 @@ void ModelBridge::compare_counters(const Outstanding& item, const Packet& seen) 
   }
 }
 
+// A STOP the design refused had no effect, also for the READ_STATUS requests behind it, which the
+// model executed after the STOP had stopped the array
+void ModelBridge::undo_stop(const Outstanding& stop, int index) {
+  array(index).timing_stopped = stop.stopped_before.at(index);
+  watches_[index].stop_command = false;
+  for (std::deque<Outstanding>& list : outstanding_) {
+    for (Outstanding& other : list) {
+      if (other.request.opcode() == TMB_OP_READ_STATUS && !other.framer_error &&
+          index < static_cast<int>(other.stopped_before.size())) {
+        other.stopped_before[index] = stop.stopped_before.at(index);
+        const size_t word = 1 + 5 * static_cast<size_t>(index % build_.slots);
+        if (static_cast<int>(other.request.dest()) == index / build_.slots && other.prediction.payload.size() == 21) {
+          other.prediction.payload[word] = (other.prediction.payload[word] & ~7u) | array(index).visible_state();
+        }
+      }
+    }
+  }
+}
+
 void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
   const Packet& want = item.prediction;
   const std::string where = "response to " + item.request.describe();
@@ -1011,9 +1041,7 @@ void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
         if (!(extra & (1u << node))) continue;
         for (int slot = 0; slot < build_.slots; slot++) {
           if (!(mask & (1u << slot))) continue;
-          const int index = node * build_.slots + slot;
-          array(index).timing_stopped = item.stopped_before.at(index);
-          watches_[index].stop_command = false;
+          undo_stop(item, node * build_.slots + slot);
         }
       }
       const uint32_t errors = want_errors | extra;
@@ -1044,9 +1072,7 @@ void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
     if (last_issued || stopping) {
       for (int slot = 0; slot < build_.slots; slot++) {
         if (!(item.request.slot_mask() & (1u << slot))) continue;
-        const int index = node * build_.slots + slot;
-        array(index).timing_stopped = item.stopped_before.at(index);
-        watches_[index].stop_command = false;
+        undo_stop(item, node * build_.slots + slot);
       }
       Packet refused = Packet::response(want.route, item.request.opcode(), item.request.seq(), TMB_ST_STATE_ERROR,
                                         {item.request.slot_mask() << 4, 0u});

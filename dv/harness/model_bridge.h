@@ -63,6 +63,8 @@ struct ArrayWatch {
   uint32_t run_cycles = 0;       // run cycles reported with DONE
   uint64_t start_queued = 0;     // cycle the START was queued
   std::map<size_t, bool> returned;  // FIFO stream positions returned by READ_FAIL
+  std::vector<uint32_t> elements;    // algorithm of the run, which the node may replace once it is done
+  int stride_log2 = 0;
 };
 
 // A packet sent by the bridge and not yet answered
@@ -192,6 +194,7 @@ class ModelBridge {
   void compare_counters(const Outstanding& item, const Packet& seen);
   void compare_root_status(const Outstanding& item, const Packet& seen);
   void compare_stop(Outstanding& item, const Packet& seen);
+  void undo_stop(const Outstanding& stop, int index);
   void compare_read_ra(const Outstanding& item, const Packet& seen);
   void compare_scan_read(const Outstanding& item, const Packet& seen);
   bool check_header(const Packet& expected, const Packet& seen, bool length_too);
@@ -202,6 +205,7 @@ class ModelBridge {
   std::set<int> nodes_of(const Packet& request) const;
   bool any_in_flight() const;
   uint64_t op_position(int index, int element, int op, int row) const;
+  const std::vector<uint32_t>& run_elements(int index) const;
 
   BuildConfig build_;
   std::unique_ptr<Model> model_;

@@ -246,6 +246,8 @@ class FramerModel {
   // The idle limit checked while no word arrives
   std::vector<IngressEvent> idle(uint64_t gap);
   void reset(bool counted);
+  // Between a sync word and the end of its packet
+  bool in_packet() const { return state_ != kHunt; }
 
   PortCounters counters;
   IdleSetting idle_setting;
@@ -258,7 +260,6 @@ class FramerModel {
   void finish(uint32_t crc_word, std::vector<IngressEvent>& events);
   uint32_t address_check(const Packet& packet) const;
   void error(uint32_t status, std::vector<IngressEvent>& events);
-  bool in_packet() const { return state_ != kHunt; }
   bool idle_enabled() const;
 
   const BuildConfig& build_;
