@@ -266,6 +266,28 @@ covers, where it covers one.
      - a TAP reset by trst_n or TMS while the TAP framer waits for a reservation that the queued
        answers leave no room for. The partial packet and the queued answers are dropped, and the
        parallel port goes on
+   * - ``random_traffic``
+     - random requests of every node and root opcode on both ports at once, with multicasts, fail
+       reads with acknowledge and lost answers, and bad packets (CRC, length, sequence, duplicate,
+       address, truncation, garbage), random parallel backpressure and random TCK pauses. Each port
+       sends node state commands only to its own half of the nodes, so every answer is the model's.
+       Seed 1 on the small build in CI, other seeds and the large build in the long list
+   * - ``random_resets``
+     - the same traffic with trst_n, a TMS reset or rst_n alone at random points, a parallel packet
+       in the first clock after each and the TAP's first scan right after it. Partial TAP packets
+       are counted as dropped, stale TAP answers never come out, both ports start again from
+       sequence 0, and tests run on through a TAP reset to the model's fail stream
+   * - ``core_reset_tap_framer_waits``
+     - a core reset while the TAP framer waits for egress room, and while a checked TAP packet
+       waits at the injection fence behind a CHAIN_LOAD, then a TAP packet exchange after boot.
+       Small build in CI, large build in the long list
+   * - ``final_read_fail_status``
+     - a failing final read with stop on fail on every slot, with one READ_STATUS per run decoded one
+       clock later each time across the end. No snapshot may show DONE without the fail cause
+   * - ``stop_multicast_slots``
+     - a multicast STOP of two slots per node meeting the nodes at the ends of their runs. The
+       merged answer (responder and error bitmaps, OR of the flag words, sum of the counts) and every
+       array's state against the model
 
 Formal proofs
 -------------

@@ -326,9 +326,114 @@ TMB_TEST(stop_at_end_sweep, 12000000) {
   session.finish();
 }
 
+// READ_STATUS SWEPT ACROSS A FAILING FINAL READ WITH STOP ON FAIL
+
+// The final read fails with stop on fail set, so the stop its compare requests lies past the last
+// operation and the array ends DONE with cause fail and a stop point of zero. State and cause change
+// together, so no snapshot may show DONE without the cause. One READ_STATUS per run is decoded one
+// clock later than in the run before, across the clocks in which the run ends.
+TMB_TEST(final_read_fail_status, 12000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+  const std::vector<uint32_t> plain{march_element(TMB_ORDER_UP, {kW0}), march_element(TMB_ORDER_UP, {kR0})};
+
+  // Every slot, in both views and both modes, on different nodes
+  struct Variant {
+    int node;
+    int slot;
+    uint32_t flags;
+  };
+  const int last = session.nodes() - 1;
+  const Variant variants[] = {{last, 0, start_flags(false, false, true, TMB_BG_SOLID)},
+                              {0, 2, start_flags(true, true, true, TMB_BG_SOLID)},
+                              {1, 1, start_flags(true, false, true, TMB_BG_SOLID)},
+                              {2, 3, start_flags(false, true, true, TMB_BG_SOLID)}};
+  int probes = 0;
+  int done_seen = 0;
+  for (const Variant& variant : variants) {
+    const int array = variant.node * 4 + variant.slot;
+    const int depth = session.slot(variant.slot).depth;
+    const int bit = static_cast<int>(harness.random_range(0, session.slot(variant.slot).width - 1));
+    inject(harness, variant.node, variant.slot, false, "SA1 " + cell(depth - 1, bit));
+    session.configure(to_node(variant.node), plain);
+    const std::string name = "array " + std::to_string(array);
+
+    // State and stop fields of the slot in one READ_STATUS decoded `delay` clocks after the START
+    auto probe = [&](uint64_t delay) {
+      session.clear(variant.node, 1u << variant.slot);
+      session.host[array] = HostStream{};
+      if (harness.cycle() % 2) harness.step(1);
+      const Packet start = bridge.request(to_node(variant.node, 1u << variant.slot), TMB_OP_START, {variant.flags, 0});
+      bridge.send(start);
+      harness.require(harness.wait_until([&] { return bridge.last_word_cycle() != 0; }, 2000), "the START never went in");
+      harness.step(delay);
+      const Packet status = bridge.request(to_node(variant.node), TMB_OP_READ_STATUS);
+      bridge.send(status);
+      bridge.wait(start);
+      const Packet answer = bridge.wait(status);
+      harness.require(answer.status() == TMB_ST_OK && answer.payload.size() == 21, "READ_STATUS: " + answer.describe());
+      const uint32_t word0 = Session::slot_word(answer.payload, variant.slot, 0);
+      const uint32_t word1 = Session::slot_word(answer.payload, variant.slot, 1);
+      const uint32_t state = field(word0, 0, 3);
+      const uint32_t cause = field(word0, 8, 3);
+      const std::string where = name + ", READ_STATUS " + std::to_string(delay) + " clocks after the START";
+      probes++;
+      if (state == TMB_ARRAY_DONE) {
+        done_seen++;
+        harness.check(cause == TMB_STOP_FAIL && field(word0, 16, 7) == 0 && field(word1, 0, 12) == 0,
+                      where + ": DONE with stop cause " + std::to_string(cause) + " at element " +
+                          std::to_string(field(word0, 16, 4)) + " op " + std::to_string(field(word0, 20, 3)) + " row " +
+                          std::to_string(field(word1, 0, 12)) + ", expected cause 1 (fail) at point 0");
+      } else {
+        harness.check(state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING || state == TMB_ARRAY_WAITING,
+                      where + ": state " + std::to_string(state));
+        harness.check(state == TMB_ARRAY_STOPPING || cause == TMB_STOP_NONE,
+                      where + ": state " + std::to_string(state) + " with stop cause " + std::to_string(cause));
+      }
+
+      // The run ends DONE on its own, with the whole fail stream
+      session.run({array}, 400000);
+      session.check_stream(array);
+      const uint32_t final_word = Session::slot_word(session.status(variant.node), variant.slot, 0);
+      harness.check(field(final_word, 0, 3) == TMB_ARRAY_DONE && field(final_word, 8, 3) == TMB_STOP_FAIL,
+                    where + ": the run ended in state " + std::to_string(field(final_word, 0, 3)) + " with cause " +
+                        std::to_string(field(final_word, 8, 3)));
+      return state == TMB_ARRAY_DONE;
+    };
+
+    // First clock that shows DONE, then every clock around it
+    uint64_t running = 0;
+    uint64_t done = 2 * static_cast<uint64_t>(depth) + 200;
+    harness.require(!probe(running), name + ": DONE right after the START");
+    harness.require(probe(done), name + ": not DONE " + std::to_string(done) + " clocks after the START");
+    while (done - running > 1) {
+      const uint64_t middle = (running + done) / 2;
+      if (probe(middle)) {
+        done = middle;
+      } else {
+        running = middle;
+      }
+    }
+    harness.note(name + ": READ_STATUS first shows DONE when queued " + std::to_string(done) + " clocks after the START");
+    for (uint64_t delay = done > 8 ? done - 8 : 0; delay <= done + 4; delay++) probe(delay);
+  }
+  harness.note(std::to_string(probes) + " snapshots, " + std::to_string(done_seen) + " of them DONE");
+  session.finish();
+}
+
 // MULTICAST STOP AT THE END OF SEVERAL RUNS
 
 namespace {
+
+// W0, a pause, R0 and an optional trailing pause
+std::vector<uint32_t> paused_run(uint32_t pause, uint32_t trailing) {
+  std::vector<uint32_t> list{march_element(TMB_ORDER_UP, {kW0}), pause_element(pause), march_element(TMB_ORDER_UP, {kR0})};
+  if (trailing) list.push_back(pause_element(trailing));
+  return list;
+}
 
 // What one multicast STOP did at every node of its mask
 struct MulticastArrival {
@@ -339,19 +444,23 @@ struct MulticastArrival {
   std::map<int, uint32_t> cause;
   std::map<int, uint64_t> point;
   std::map<int, uint32_t> final_cause;
+  std::map<int, std::map<int, uint32_t>> others;  // state of every other slot per node, once settled
+  std::vector<uint32_t> answer;                   // payload of the merged answer
 };
 
 class MulticastStop {
  public:
-  MulticastStop(Session& session_in, uint32_t nodes_in, int slot_in, uint32_t flags_in)
+  // `slot` decides each node's answer; `slots`, when given, are every slot the commands name
+  MulticastStop(Session& session_in, uint32_t nodes_in, int slot_in, uint32_t flags_in, uint32_t slots_in = 0)
       : session(session_in), harness(session_in.harness), bridge(session_in.bridge), nodes(nodes_in), slot(slot_in),
-        flags(flags_in) {}
+        slots(slots_in ? slots_in : 1u << slot_in), flags(flags_in) {}
 
   Session& session;
   Harness& harness;
   ModelBridge& bridge;
   uint32_t nodes;
   int slot;
+  uint32_t slots;
   uint32_t flags;
   std::map<int, std::vector<uint32_t>> elements;  // algorithm of every node
 
@@ -364,7 +473,11 @@ class MulticastStop {
   }
   std::vector<int> arrays() const {
     std::vector<int> list;
-    for (int node : node_list()) list.push_back(node * 4 + slot);
+    for (int node : node_list()) {
+      for (int index = 0; index < 4; index++) {
+        if (slots & (1u << index)) list.push_back(node * 4 + index);
+      }
+    }
     return list;
   }
   Positions positions(int node) const { return Positions{elements.at(node), session.slot(slot).depth}; }
@@ -385,11 +498,11 @@ class MulticastStop {
   MulticastArrival probe(uint64_t delay, const uint32_t* prediction = nullptr) {
     MulticastArrival arrival;
     arrival.delay = delay;
-    session.ok(to_nodes(nodes, 1u << slot), TMB_OP_CLEAR_STATUS);
+    session.ok(to_nodes(nodes, slots), TMB_OP_CLEAR_STATUS);
     for (int array : arrays()) session.host[array] = HostStream{};
 
     if (harness.cycle() % 2) harness.step(1);
-    const Packet start = bridge.request(to_nodes(nodes, 1u << slot), TMB_OP_START, {flags, 0});
+    const Packet start = bridge.request(to_nodes(nodes, slots), TMB_OP_START, {flags, 0});
     bridge.send(start);
     const uint64_t start_word = last_word();
     harness.step(delay);
@@ -398,7 +511,7 @@ class MulticastStop {
         bridge.model().nodes[node]->next_stop_last_issued = (*prediction >> node) & 1u ? 1u << slot : 0u;
       }
     }
-    const Packet stop = bridge.request(to_nodes(nodes, 1u << slot), TMB_OP_STOP);
+    const Packet stop = bridge.request(to_nodes(nodes, slots), TMB_OP_STOP);
     bridge.send(stop);
     arrival.offset = static_cast<int64_t>(last_word()) - static_cast<int64_t>(start_word);
     const Packet started = bridge.wait(start);
@@ -408,6 +521,7 @@ class MulticastStop {
     harness.check((answer.payload[0] & 0xFFFFu) == nodes,
                   "multicast STOP answered by nodes " + hex_word(answer.payload[0] & 0xFFFFu) + ", sent to " + hex_word(nodes));
     arrival.refused = answer.payload[0] >> 16;
+    arrival.answer = answer.payload;
 
     // Until no array is waiting, running or stopping
     for (int poll = 0;; poll++) {
@@ -421,6 +535,12 @@ class MulticastStop {
         arrival.point[node] = positions(node).of(static_cast<int>(field(word0, 16, 4)), static_cast<int>(field(word0, 20, 3)),
                                                  static_cast<int>(field(Session::slot_word(words, slot, 1), 0, 12)));
         moving = moving || (arrival.state[node] != TMB_ARRAY_STOPPED && arrival.state[node] != TMB_ARRAY_DONE);
+        for (int index = 0; index < 4; index++) {
+          if (index == slot || !(slots & (1u << index))) continue;
+          const uint32_t state = Session::state_of(words, index);
+          arrival.others[node][index] = state;
+          moving = moving || (state != TMB_ARRAY_STOPPED && state != TMB_ARRAY_DONE);
+        }
       }
       if (!moving) break;
       harness.step(20);
@@ -429,11 +549,53 @@ class MulticastStop {
     // Every stopped array resumes to the end, and the stream is the uninterrupted run's
     auto resume = [&](int array) { session.ok(to_node(array / 4, 1u << (array % 4)), TMB_OP_RESUME); };
     session.run(arrays(), 400000, resume, 50);
+    for (int array : arrays()) session.check_stream(array);
     for (int node : node_list()) {
-      session.check_stream(node * 4 + slot);
       arrival.final_cause[node] = field(Session::slot_word(session.status(node), slot, 0), 8, 3);
     }
     return arrival;
+  }
+
+  // Each node's first refused delay with every node running W0, a pause of `base` clocks and R0,
+  // searched with multicast STOPs, which each node answers for itself
+  std::map<int, uint64_t> calibrate(uint32_t base, std::map<uint64_t, MulticastArrival>& probes) {
+    for (int node : node_list()) configure(node, paused_run(base, 0));
+    auto probe = [&](uint64_t delay) -> const MulticastArrival& {
+      if (!probes.count(delay)) probes.emplace(delay, this->probe(delay));
+      return probes.at(delay);
+    };
+    uint64_t high = 64;
+    while (probe(high).refused != nodes) {
+      harness.require(high < 40000, "no multicast STOP refused by every node within 40,000 clocks");
+      high *= 2;
+    }
+    std::map<int, uint64_t> acting;
+    std::map<int, uint64_t> edge;
+    for (int node : node_list()) {
+      acting[node] = 0;
+      edge[node] = high;
+    }
+    harness.require((probe(0).refused & nodes) == 0, "a multicast STOP right behind the START was refused by nodes " +
+                                                         hex_word(probe(0).refused));
+    while (true) {
+      int widest = -1;
+      for (int node : node_list()) {
+        for (const auto& [delay, arrival] : probes) {
+          if ((arrival.refused >> node) & 1u) {
+            edge[node] = std::min(edge[node], delay);
+          } else {
+            acting[node] = std::max(acting[node], delay);
+          }
+        }
+        harness.require(acting[node] < edge[node], "node " + std::to_string(node) + " acted on a STOP after refusing an earlier one");
+        if (edge[node] - acting[node] > 1 && (widest < 0 || edge[node] - acting[node] > edge[widest] - acting[widest])) {
+          widest = node;
+        }
+      }
+      if (widest < 0) break;
+      probe((acting[widest] + edge[widest]) / 2);
+    }
+    return edge;
   }
 
   // The rule at the end of a run for one node: refused exactly when its last operation had issued,
@@ -493,59 +655,22 @@ TMB_TEST(stop_multicast_end, 40000000) {
   MulticastStop stops(session, nodes, slot, flags);
   harness.note("nodes " + hex_word(nodes) + ", slot " + std::to_string(slot) + ", START flags " + hex_word(flags));
 
-  // Calibration: every node runs W0, a pause of base clocks, R0. Each node's first refused delay is
-  // searched with multicast STOPs, which each node answers for itself.
+  // Calibration: every node runs W0, a pause of base clocks, R0
   const uint32_t base = 64;
-  auto run_of = [&](uint32_t pause, uint32_t trailing) {
-    std::vector<uint32_t> list{march_element(TMB_ORDER_UP, {kW0}), pause_element(pause), march_element(TMB_ORDER_UP, {kR0})};
-    if (trailing) list.push_back(pause_element(trailing));
-    return list;
-  };
-  for (int node : stops.node_list()) stops.configure(node, run_of(base, 0));
   std::map<uint64_t, MulticastArrival> probes;
   auto probe = [&](uint64_t delay) -> const MulticastArrival& {
     if (!probes.count(delay)) probes.emplace(delay, stops.probe(delay));
     return probes.at(delay);
   };
-  uint64_t high = 64;
-  while (probe(high).refused != nodes) {
-    harness.require(high < 40000, "no multicast STOP refused by every node within 40,000 clocks");
-    high *= 2;
-  }
-  std::map<int, uint64_t> acting;
-  std::map<int, uint64_t> edge;
-  for (int node : stops.node_list()) {
-    acting[node] = 0;
-    edge[node] = high;
-  }
-  harness.require((probe(0).refused & nodes) == 0, "a multicast STOP right behind the START was refused by nodes " +
-                                                       hex_word(probe(0).refused));
-  while (true) {
-    int widest = -1;
-    for (int node : stops.node_list()) {
-      for (const auto& [delay, arrival] : probes) {
-        if ((arrival.refused >> node) & 1u) {
-          edge[node] = std::min(edge[node], delay);
-        } else {
-          acting[node] = std::max(acting[node], delay);
-        }
-      }
-      harness.require(acting[node] < edge[node], "node " + std::to_string(node) + " acted on a STOP after refusing an earlier one");
-      if (edge[node] - acting[node] > 1 && (widest < 0 || edge[node] - acting[node] > edge[widest] - acting[widest])) {
-        widest = node;
-      }
-    }
-    if (widest < 0) break;
-    probe((acting[widest] + edge[widest]) / 2);
-  }
+  const std::map<int, uint64_t> edge = stops.calibrate(base, probes);
 
   // The latest STOP that acts stops at the last operation, and the first refused one leaves the run
   // alone
   std::string edges = "first refused delay per node:";
   for (int node : stops.node_list()) {
-    edges += " " + std::to_string(node) + ":" + std::to_string(edge[node]);
-    stops.check_node(probe(edge[node] - 1), node, false, -1);
-    stops.check_node(probe(edge[node]), node, true, 0);
+    edges += " " + std::to_string(node) + ":" + std::to_string(edge.at(node));
+    stops.check_node(probe(edge.at(node) - 1), node, false, -1);
+    stops.check_node(probe(edge.at(node)), node, true, 0);
   }
   harness.note(edges);
 
@@ -565,13 +690,13 @@ TMB_TEST(stop_multicast_end, 40000000) {
       past[list[index]] = value;
     }
     int64_t delay = 0;
-    for (int node : list) delay = std::max(delay, static_cast<int64_t>(edge[node]) - base + past[node] + 1);
+    for (int node : list) delay = std::max(delay, static_cast<int64_t>(edge.at(node)) - base + past[node] + 1);
     uint32_t prediction = 0;
     for (int node : list) {
-      const int64_t pause = static_cast<int64_t>(base) + delay - static_cast<int64_t>(edge[node]) - past[node];
+      const int64_t pause = static_cast<int64_t>(base) + delay - static_cast<int64_t>(edge.at(node)) - past[node];
       harness.require(pause >= 1 && pause < (1 << 24), "pause out of range");
       const uint32_t trailing = (round + node) % 3 == 0 ? 300u : 0u;
-      stops.configure(node, run_of(static_cast<uint32_t>(pause), trailing));
+      stops.configure(node, paused_run(static_cast<uint32_t>(pause), trailing));
       if (past[node] >= 0) prediction |= 1u << node;
     }
     const MulticastArrival arrival = stops.probe(static_cast<uint64_t>(delay), &prediction);
@@ -580,6 +705,87 @@ TMB_TEST(stop_multicast_end, 40000000) {
       text += " " + std::to_string(node) + (((arrival.refused >> node) & 1u) ? " refused" : " acted") + " (" +
               std::to_string(past[node]) + ")";
       stops.check_node(arrival, node, past[node] >= 0, past[node]);
+    }
+    harness.note(text);
+  }
+  bridge.stop_predicted = false;
+  session.finish();
+}
+
+// MULTICAST STOP OF TWO SLOTS PER NODE AT THE ENDS OF THEIR RUNS
+
+// Every node runs its slot 0 and its longer slot 3 together. A node acts on the STOP only while slot
+// 0 still has its last operation to issue, and then stops both, so the merged answer carries the
+// responder and error bitmaps, the OR of the nodes' flag words and the sum of their counts.
+TMB_TEST(stop_multicast_slots, 40000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+  const bool directed = harness.options().seed == 1;
+  uint32_t nodes = session.nodes() > 8 ? 0x5A3Cu : session.all_nodes();
+  if (!directed) {
+    do {
+      nodes = static_cast<uint32_t>(harness.random()()) & session.all_nodes();
+    } while (__builtin_popcount(nodes) < 3 || __builtin_popcount(nodes) > 8);
+  }
+  const int slot = 0;
+  const uint32_t slots = (1u << 0) | (1u << 3);
+  const int depth = session.slot(slot).depth;
+  const uint32_t flags = start_flags(!directed && harness.chance(0.5), !directed && harness.chance(0.5), false,
+                                     static_cast<uint32_t>(harness.random_range(0, 3)));
+  harness.require(session.slot(3).depth > depth, "slot 3 is not longer than slot 0");
+  MulticastStop stops(session, nodes, slot, flags, slots);
+  harness.note("nodes " + hex_word(nodes) + ", START flags " + hex_word(flags));
+
+  const uint32_t base = 64;
+  std::map<uint64_t, MulticastArrival> probes;
+  const std::map<int, uint64_t> edge = stops.calibrate(base, probes);
+
+  // Rounds: each node's slot 0 ends a chosen number of clocks before or after the decode of one
+  // multicast STOP, and the model predicts each node's answer and the merge of them
+  bridge.stop_predicted = true;
+  const int rounds = directed ? 3 : 4;
+  for (int round = 0; round < rounds; round++) {
+    const std::vector<int> list = stops.node_list();
+    std::map<int, int64_t> past;
+    const int64_t directed_past[] = {-1, 0, 2, -3, 1, -depth / 2, 7, -2};
+    for (size_t index = 0; index < list.size(); index++) {
+      int64_t value = directed_past[(index + static_cast<size_t>(round) * 3) % 8];
+      if (!directed) value = static_cast<int64_t>(harness.random_range(0, depth)) - depth / 2;
+      if (round == rounds - 1) value = -1 - static_cast<int64_t>(index);  // every node acts
+      past[list[index]] = value;
+    }
+    int64_t delay = 0;
+    for (int node : list) delay = std::max(delay, static_cast<int64_t>(edge.at(node)) - base + past[node] + 1);
+    uint32_t prediction = 0;
+    for (int node : list) {
+      const int64_t pause = static_cast<int64_t>(base) + delay - static_cast<int64_t>(edge.at(node)) - past[node];
+      harness.require(pause >= 1 && pause < (1 << 24), "pause out of range");
+      stops.configure(node, paused_run(static_cast<uint32_t>(pause), 0));
+      if (past[node] >= 0) prediction |= 1u << node;
+    }
+    const MulticastArrival arrival = stops.probe(static_cast<uint64_t>(delay), &prediction);
+
+    // The merged answer against the nodes' answers the timing gives
+    const uint32_t acted = nodes & ~prediction;
+    const uint32_t want_flags = (acted ? slots : 0u) | (prediction ? slots << 4 : 0u);
+    const uint32_t want_count = static_cast<uint32_t>(__builtin_popcount(slots) * __builtin_popcount(acted));
+    const std::string name = "round " + std::to_string(round) + ", STOP " + std::to_string(delay) + " clocks after the START";
+    harness.check(arrival.answer.size() == 3 && arrival.answer[0] == ((prediction << 16) | nodes) &&
+                      arrival.answer[1] == want_flags && arrival.answer[2] == want_count,
+                  name + ": merged answer " + describe_words(arrival.answer) + ", expected " +
+                      hex_word((prediction << 16) | nodes) + " " + hex_word(want_flags) + " " + hex_word(want_count));
+    std::string text = name + ":";
+    for (int node : list) {
+      text += " " + std::to_string(node) + (((arrival.refused >> node) & 1u) ? " refused" : " acted") + " (" +
+              std::to_string(past[node]) + ")";
+      stops.check_node(arrival, node, past[node] >= 0, past[node]);
+      const uint32_t other = arrival.others.at(node).at(3);
+      const uint32_t want_other = past[node] >= 0 ? TMB_ARRAY_DONE : TMB_ARRAY_STOPPED;
+      harness.check(other == want_other, name + ": node " + std::to_string(node) + " slot 3 settled in state " +
+                                             std::to_string(other) + ", expected " + std::to_string(want_other));
     }
     harness.note(text);
   }
