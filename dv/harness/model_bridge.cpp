@@ -473,6 +473,11 @@ void ModelBridge::execute(Outstanding& item) {
     }
   }
   if (opcode == TMB_OP_STOP || opcode == TMB_OP_READ_STATUS) item.stopped_before = stopped_before;
+  if (opcode == TMB_OP_READ_POWER) {
+    for (int i = 0; i < build_.arrays(); i++) {
+      item.started_before.push_back(array(i).in_flight || array(i).visible_state() == TMB_ARRAY_STOPPED);
+    }
+  }
   if (opcode == TMB_OP_SCAN_READ && status == TMB_ST_OK && scan_shifts_done) {
     const ScanNodeModel& scan = model_->nodes[request.dest()]->scan;
     const uint64_t done = std::min(scan_shifts_done(static_cast<int>(request.dest())), scan.shifts);
@@ -920,7 +925,8 @@ void ModelBridge::compare_read_fail(const Outstanding& item, const Packet& seen)
 
 void ModelBridge::compare_power(const Outstanding& item, const Packet& seen) {
   const Packet& want = item.prediction;
-  if (!any_in_flight() || want.status() != TMB_ST_OK || seen.status() != TMB_ST_OK) {
+  const bool started_then = std::find(item.started_before.begin(), item.started_before.end(), true) != item.started_before.end();
+  if ((!any_in_flight() && !started_then) || want.status() != TMB_ST_OK || seen.status() != TMB_ST_OK) {
     same(want, seen, "READ_POWER");
     return;
   }
@@ -936,10 +942,12 @@ void ModelBridge::compare_power(const Outstanding& item, const Packet& seen) {
     const bool waiting = (seen.payload[2 + words + index / 32] >> (index % 32)) & 1u;
     const ArrayModel& target = array(index);
     const std::string name = "READ_POWER array " + std::to_string(index);
+    // An answer from another port may have shown the array done since the root took this snapshot
+    const bool started = index < static_cast<int>(item.started_before.size()) && item.started_before[index];
     harness.check(!(granted && waiting), name + " both granted and waiting");
-    harness.check(!granted || target.in_flight || target.visible_state() == TMB_ARRAY_STOPPED,
+    harness.check(!granted || started || target.in_flight || target.visible_state() == TMB_ARRAY_STOPPED,
                   name + " holds power while it is not started");
-    harness.check(!waiting || target.in_flight, name + " waits while it is not started");
+    harness.check(!waiting || started || target.in_flight, name + " waits while it is not started");
     if (granted) weight += build_.desc(index).weight();
     if (!granted && target.state == TMB_ARRAY_DONE && !target.timing_stopped) releasing += build_.desc(index).weight();
   }

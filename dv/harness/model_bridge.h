@@ -81,6 +81,7 @@ struct Outstanding {
   size_t fifo_base = 0;              // READ_FAIL: stream position of its first record
   uint64_t counter_low[2] = {0, 0};  // READ_COUNTERS: history keys of each port when it was accepted
   std::vector<std::vector<uint32_t>> scan_reports;  // SCAN_READ: the reports it may return
+  std::vector<bool> started_before;  // READ_POWER: arrays started and not seen done when it was executed
 };
 
 // A port's nine counters in the model after a word, keyed by the parallel port's word count or by the

@@ -431,13 +431,14 @@ class Traffic {
     return words;
   }
 
-  void send_bad(int port) {
+  // Kind 0 to 7, or a random one
+  void send_bad(int port, int pick = -1) {
     Packet packet = harmless(port);
     const uint32_t expected = bridge.framer_seq(port);
     auto command = [&](uint32_t seq) { return tmb_command(packet.opcode(), static_cast<uint32_t>(packet.payload.size()), seq); };
     std::vector<uint32_t> words;
     std::string kind;
-    switch (harness.random_range(0, 7)) {
+    switch (pick >= 0 ? pick : static_cast<int>(harness.random_range(0, 7))) {
       case 0:
         kind = "CRC";
         words = frame(packet.route, command(expected), packet.payload);
@@ -630,10 +631,10 @@ class Traffic {
     return true;
   }
 
-  // Root commands on the whole block, with both ports quiet
-  void quiet_commands() {
-    const int port = harness.chance(0.5) ? kParallel : kTapPort;
-    const int pick = static_cast<int>(harness.random_range(0, 5));
+  // Root commands on the whole block, with both ports quiet; pick 0 to 4, or a random one
+  void quiet_commands(int pick = -1, int port = -1) {
+    if (port < 0) port = harness.chance(0.5) ? kParallel : kTapPort;
+    if (pick < 0) pick = static_cast<int>(harness.random_range(0, 4));
     switch (pick) {
       case 0: send(port, to_root(), TMB_OP_CHAIN_CAPTURE); break;
       case 1: send(port, to_root(), TMB_OP_FUSE_VERIFY); break;
@@ -711,6 +712,13 @@ TMB_TEST(random_traffic, 40000000) {
   traffic.inject_faults();
   configure_all(traffic);
 
+  // Every kind of bad packet and every root command of the whole block once from each port, then
+  // random bursts
+  for (int port : {kParallel, kTapPort}) {
+    for (int kind = 0; kind < 8; kind++) traffic.send_bad(port, kind);
+    traffic.settle();
+    for (int pick = 0; pick < 5; pick++) traffic.quiet_commands(pick, port);
+  }
   const int bursts = harness.options().seed == 1 ? 40 : 150;
   for (int burst = 0; burst < bursts; burst++) {
     traffic.burst();
