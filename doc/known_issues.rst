@@ -97,6 +97,14 @@ Tests
   not by OpenOCD. OpenOCD is used for IDCODE, BYPASS and packet exchange.
 - The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,
   against a target of 99%). Every miss needs a failing spare line.
+- ``random_traffic`` and ``random_resets`` send node commands only to the sender's own half of the
+  nodes, and block-wide root commands (chain, fuses, a budget change) only while both ports are
+  quiet, because the model executes each request when it is sent and the order between the ports is
+  free. Two ports racing on one array are therefore not exercised by random traffic. Within one port,
+  no command that starts, clears, resumes or analyses a run follows a READ_STATUS, READ_FAIL or
+  READ_RA of the same node before its answer, a production run's fail FIFO is read only after the
+  run, and a TAP reset comes only after every whole TAP packet has left the framer, since the model
+  cannot tell which of them the reset dropped.
 - The root's PARAM_ERROR for a payload on CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY and
   FUSE_BOOT cannot be reached from the ports, because their payload limit is zero and the header check
   answers HEADER_ERROR first. The root bench does not send such a packet either.

@@ -9,8 +9,6 @@ using namespace tmb;
 
 namespace {
 
-uint32_t field(uint32_t word, int low, int bits) { return (word >> low) & ((1u << bits) - 1); }
-
 const char* port_name(int port) { return port == kParallel ? "parallel" : "TAP"; }
 
 // A request whose answer the host acts on, with the array epochs it was sent in
@@ -39,7 +37,6 @@ class Traffic {
   Session& session;
   Harness& harness;
   ModelBridge& bridge;
-  double bad_chance = 0.15;
   int tap_requests_max = 3;
   std::map<std::string, int> counts;  // requests and bad packets sent, by kind
 
