@@ -104,7 +104,8 @@ Tests
   no command that starts, clears, resumes or analyses a run follows a READ_STATUS, READ_FAIL or
   READ_RA of the same node before its answer, a production run's fail FIFO is read only after the
   run, and a TAP reset comes only after every whole TAP packet has left the framer, since the model
-  cannot tell which of them the reset dropped.
+  cannot tell which of them the reset dropped. The scan commands and FUSE_PROGRAM are left out of
+  the random traffic.
 - The root's PARAM_ERROR for a payload on CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY and
   FUSE_BOOT cannot be reached from the ports, because their payload limit is zero and the header check
   answers HEADER_ERROR first. The root bench does not send such a packet either.

@@ -267,7 +267,8 @@ covers, where it covers one.
        answers leave no room for. The partial packet and the queued answers are dropped, and the
        parallel port goes on
    * - ``random_traffic``
-     - random requests of every node and root opcode on both ports at once, with multicasts, fail
+     - random requests of every node and root opcode but the scan commands and FUSE_PROGRAM, on
+       both ports at once, with multicasts, fail
        reads with acknowledge and lost answers, and bad packets (CRC, length, sequence, duplicate,
        address, truncation, garbage), random parallel backpressure and random TCK pauses. Each port
        sends node state commands only to its own half of the nodes, so every answer is the model's.
