@@ -455,6 +455,10 @@ void ModelBridge::execute(Outstanding& item) {
       case TMB_OP_CLEAR_STATUS:
         watch = ArrayWatch{};
         watch.start_queued = item.queued;
+        if (opcode == TMB_OP_START) {
+          watch.elements = model_->nodes[index / build_.slots]->elements;
+          watch.stride_log2 = model_->nodes[index / build_.slots]->stride_log2;
+        }
         break;
       case TMB_OP_RESUME:
         watch.exact_stop_seen = false;
@@ -469,6 +473,11 @@ void ModelBridge::execute(Outstanding& item) {
     }
   }
   if (opcode == TMB_OP_STOP || opcode == TMB_OP_READ_STATUS) item.stopped_before = stopped_before;
+  if (opcode == TMB_OP_READ_POWER) {
+    for (int i = 0; i < build_.arrays(); i++) {
+      item.started_before.push_back(array(i).in_flight || array(i).visible_state() == TMB_ARRAY_STOPPED);
+    }
+  }
   if (opcode == TMB_OP_SCAN_READ && status == TMB_ST_OK && scan_shifts_done) {
     const ScanNodeModel& scan = model_->nodes[request.dest()]->scan;
     const uint64_t done = std::min(scan_shifts_done(static_cast<int>(request.dest())), scan.shifts);
@@ -564,10 +573,17 @@ void ModelBridge::compare_status(const Outstanding& item, const Packet& seen) {
   }
 }
 
+const std::vector<uint32_t>& ModelBridge::run_elements(int index) const {
+  const ArrayWatch& watch = watches_[index];
+  return watch.elements.empty() ? model_->nodes[index / build_.slots]->elements : watch.elements;
+}
+
 uint64_t ModelBridge::op_position(int index, int element, int op, int row) const {
   const NodeModel& node = *model_->nodes[index / build_.slots];
   const SlotDesc& desc = build_.desc(index);
-  const std::vector<uint32_t>& elements = node.elements;
+  const ArrayWatch& watch = watches_[index];
+  const std::vector<uint32_t>& elements = watch.elements.empty() ? node.elements : watch.elements;
+  const int stride_log2 = watch.elements.empty() ? node.stride_log2 : watch.stride_log2;
   uint64_t position = 0;
   for (int e = 0; e < element && e < static_cast<int>(elements.size()); e++) {
     if (elements[e] & TMB_ELEMENT_PAUSE) continue;
@@ -584,7 +600,7 @@ uint64_t ModelBridge::op_position(int index, int element, int op, int row) const
     case TMB_ORDER_DOWN: step = depth - 1 - row; break;
     case TMB_ORDER_COMPLEMENT: step = row < depth / 2 ? 2 * row : 2 * (depth - 1 - row) + 1; break;
     default: {
-      const int k = node.stride_log2;
+      const int k = stride_log2;
       step = k == 0 ? row : (((row >> k) | (row << (bits - k))) & (depth - 1));
       break;
     }
@@ -740,7 +756,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
       const bool model_final = field(want[0], 8, 3) != 0 && field(want[0], 16, 7) == 0 && field(want[1], 0, 12) == 0;
       bool late_fail = false;
       if (target.run.stop_on_fail) {
-        const uint64_t end = op_position(index, static_cast<int>(model_->nodes[node]->elements.size()), 0, 0);
+        const uint64_t end = op_position(index, static_cast<int>(run_elements(index).size()), 0, 0);
         for (const Record& record : target.stream) {
           late_fail = late_fail || op_position(index, record.element, record.op, record.row) + kCompareWindow >= end;
         }
@@ -786,7 +802,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
     // Run cycles of a whole run without stops
     if (seen_state == TMB_ARRAY_DONE && watch.timing_stops == 0 && watch.exact_stops == 0 &&
         field(want[0], 0, 3) == TMB_ARRAY_DONE) {
-      const uint64_t ops = algorithm_cycles(model_->nodes[node]->elements, build_.slot[slot].depth);
+      const uint64_t ops = algorithm_cycles(run_elements(index), build_.slot[slot].depth);
       harness.check(seen[4] >= ops || seen[4] == 0xFFFFFFFFu,
                     where + " ran " + std::to_string(seen[4]) + " cycles, fewer than its " + std::to_string(ops) +
                         " operations");
@@ -909,7 +925,8 @@ void ModelBridge::compare_read_fail(const Outstanding& item, const Packet& seen)
 
 void ModelBridge::compare_power(const Outstanding& item, const Packet& seen) {
   const Packet& want = item.prediction;
-  if (!any_in_flight() || want.status() != TMB_ST_OK || seen.status() != TMB_ST_OK) {
+  const bool started_then = std::find(item.started_before.begin(), item.started_before.end(), true) != item.started_before.end();
+  if ((!any_in_flight() && !started_then) || want.status() != TMB_ST_OK || seen.status() != TMB_ST_OK) {
     same(want, seen, "READ_POWER");
     return;
   }
@@ -925,10 +942,12 @@ void ModelBridge::compare_power(const Outstanding& item, const Packet& seen) {
     const bool waiting = (seen.payload[2 + words + index / 32] >> (index % 32)) & 1u;
     const ArrayModel& target = array(index);
     const std::string name = "READ_POWER array " + std::to_string(index);
+    // An answer from another port may have shown the array done since the root took this snapshot
+    const bool started = index < static_cast<int>(item.started_before.size()) && item.started_before[index];
     harness.check(!(granted && waiting), name + " both granted and waiting");
-    harness.check(!granted || target.in_flight || target.visible_state() == TMB_ARRAY_STOPPED,
+    harness.check(!granted || started || target.in_flight || target.visible_state() == TMB_ARRAY_STOPPED,
                   name + " holds power while it is not started");
-    harness.check(!waiting || target.in_flight, name + " waits while it is not started");
+    harness.check(!waiting || started || target.in_flight, name + " waits while it is not started");
     if (granted) weight += build_.desc(index).weight();
     if (!granted && target.state == TMB_ARRAY_DONE && !target.timing_stopped) releasing += build_.desc(index).weight();
   }
@@ -987,6 +1006,25 @@ void ModelBridge::compare_counters(const Outstanding& item, const Packet& seen) 
   }
 }
 
+// A STOP the design refused had no effect, also for the READ_STATUS requests behind it, which the
+// model executed after the STOP had stopped the array
+void ModelBridge::undo_stop(const Outstanding& stop, int index) {
+  array(index).timing_stopped = stop.stopped_before.at(index);
+  watches_[index].stop_command = false;
+  for (std::deque<Outstanding>& list : outstanding_) {
+    for (Outstanding& other : list) {
+      if (other.request.opcode() == TMB_OP_READ_STATUS && !other.framer_error &&
+          index < static_cast<int>(other.stopped_before.size())) {
+        other.stopped_before[index] = stop.stopped_before.at(index);
+        const size_t word = 1 + 5 * static_cast<size_t>(index % build_.slots);
+        if (static_cast<int>(other.request.dest()) == index / build_.slots && other.prediction.payload.size() == 21) {
+          other.prediction.payload[word] = (other.prediction.payload[word] & ~7u) | array(index).visible_state();
+        }
+      }
+    }
+  }
+}
+
 void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
   const Packet& want = item.prediction;
   const std::string where = "response to " + item.request.describe();
@@ -1011,9 +1049,7 @@ void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
         if (!(extra & (1u << node))) continue;
         for (int slot = 0; slot < build_.slots; slot++) {
           if (!(mask & (1u << slot))) continue;
-          const int index = node * build_.slots + slot;
-          array(index).timing_stopped = item.stopped_before.at(index);
-          watches_[index].stop_command = false;
+          undo_stop(item, node * build_.slots + slot);
         }
       }
       const uint32_t errors = want_errors | extra;
@@ -1044,9 +1080,7 @@ void ModelBridge::compare_stop(Outstanding& item, const Packet& seen) {
     if (last_issued || stopping) {
       for (int slot = 0; slot < build_.slots; slot++) {
         if (!(item.request.slot_mask() & (1u << slot))) continue;
-        const int index = node * build_.slots + slot;
-        array(index).timing_stopped = item.stopped_before.at(index);
-        watches_[index].stop_command = false;
+        undo_stop(item, node * build_.slots + slot);
       }
       Packet refused = Packet::response(want.route, item.request.opcode(), item.request.seq(), TMB_ST_STATE_ERROR,
                                         {item.request.slot_mask() << 4, 0u});
