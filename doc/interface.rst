@@ -189,7 +189,7 @@ Top-level ports
    * - ``scan_clk``, ``scan_enable``
      - out
      - N
-     - gated scan clock and scan enable of node n
+     - scan clock and scan enable of node n
    * - ``scan_in``
      - out
      - N x 8
@@ -1149,8 +1149,12 @@ The analysis follows these rules.
 Scan
 ^^^^
 
-Each node drives 8 chains, shifted at a quarter of ``clk``. A shift vector has one bit per chain of the
-build and node n takes bits 8n to 8n+7. A scan data packet is a sequence of shift vectors (1 word each in
+Each node drives 8 chains, shifted at a quarter of ``clk``. ``scan_clk``, ``scan_enable`` and ``scan_in``
+are register outputs on ``clk``. Each shift and each capture pulse takes four clocks: ``scan_in`` and
+``scan_enable`` change after the first edge, ``scan_clk`` rises after the second and falls after the
+third, so the chains shift on the rising edge of ``scan_clk`` one clock after their data.
+
+A shift vector has one bit per chain of the build and node n takes bits 8n to 8n+7. A scan data packet is a sequence of shift vectors (1 word each in
 the small build, 4 in the large build), least significant word first. Each node stages its slice of a
 packet in a double buffer and shifts it only after the tail's verdict says pass. A packet with any other
 verdict is dropped unshifted. The next packet is staged while the previous one shifts.

@@ -341,14 +341,17 @@ module tmb_scan_node
     end
   end
 
-  // The enable is masked by the reset, because gate_enable holds no value before the first edge
-  // under reset and would otherwise pulse the chains.
-  tmb_clock_gate scan_gate (
-      .clk        (clk),
-      .enable     (gate_enable && !rst),
-      .test_enable(1'b0),
-      .gated_clk  (scan_clk)
-  );
+  // SCAN CLOCK
+  // The scan clock is a register beside scan_in and scan_enable rather than a gated clk, so all
+  // three leave the block one clock-to-output delay after the same edge and are timed as data. A
+  // gated clock on this port missed hold at the fast corner after layout.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scan_clk <= 1'b0;
+    end else begin
+      scan_clk <= gate_enable;
+    end
+  end
 
   // UNLOAD
   function automatic logic [31:0] misr_step(logic [31:0] state, slice_t bits);
