@@ -36,3 +36,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# TIMING REPAIR
+# Hold is repaired to 20 ps above zero, a margin for the difference between the estimated wires of
+# the repair and the routed, extracted ones
+export HOLD_SLACK_MARGIN = 20
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_checks.tcl

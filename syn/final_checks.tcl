@@ -1,0 +1,47 @@
+# Runs after the flow's final report, on the routed block with its extracted parasitics.
+
+# CORNER SLACK
+set corner_file $::env(REPORTS_DIR)/6_corners.rpt
+file delete $corner_file
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set handle [open $corner_file a]
+    puts $handle "corner $corner $delay"
+    close $handle
+    report_worst_slack -$delay -corner $corner -digits 2 >> $corner_file
+  }
+}
+
+# Worst hold paths, kept beside the slack figures for review
+report_checks -path_delay min -corner BC -group_path_count 10 -format end -digits 2 \
+  > $::env(REPORTS_DIR)/6_hold_bc.rpt
+report_checks -path_delay max -corner WC -group_path_count 10 -format end -digits 2 \
+  > $::env(REPORTS_DIR)/6_setup_wc.rpt
+
+# ROUTING
+# A signal net with two or more pins and no wire is unrouted
+set unrouted 0
+set routed 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+set handle [open $::env(REPORTS_DIR)/6_routing.rpt w]
+puts $handle "routed nets $routed"
+puts $handle "unrouted nets $unrouted"
+close $handle
+
+# CONSTRAINTS
+# Ports without a delay and endpoints without a clock, for a check that every port is timed
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock \
+  > $::env(REPORTS_DIR)/6_check_setup.rpt
