@@ -1,6 +1,6 @@
-lassign $argv build out_dir threads
+lassign $argv build out_dir threads stages_dir
 if {$build ni {large small} || $out_dir eq ""} {
-  error "usage: gatesyn tools/synth.tcl large|small OUT_DIR \[THREADS\]"
+  error "usage: gatesyn tools/synth.tcl large|small OUT_DIR \[THREADS\] \[STAGES_DIR\]"
 }
 if {$threads eq ""} {
   set threads 4
@@ -67,8 +67,16 @@ set_reset_inputs {rst_n trst_n}
 read_sdc syn/tmb_top.sdc
 
 # SYNTHESIS
-synthesize
+# The inner stages only guide the equivalence check, the netlist is the same without them
+if {$stages_dir eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages_dir
+}
 write_netlist $out_dir/tmb_top.v
+if {$stages_dir ne ""} {
+  write_reference -findings $out_dir/reference_findings.txt $out_dir/reference.v
+}
 report_results > $out_dir/results.txt
 report_estimate > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt

@@ -111,3 +111,130 @@ gate-small-reset: dv/gate/tmb_gate_reset_tb.sv | check-poppy
 	  if [ $$status -ne 0 ] || ! grep -q "^boot_done high" $(POPPY_BUILD)/gate-small-reset.log; then \
 	    tail -n 30 $(POPPY_BUILD)/gate-small-reset.log; exit 1; \
 	  fi
+
+# LAYOUT
+# The small build, whole, through the stock OpenROAD-flow-scripts flow with laypnr in place of
+# openroad. The flow takes the netlist of tools/synth.tcl as its synthesis result: the two result
+# files are copied in and given to make with -o, or make would run the flow's own synthesis again.
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_BUILD := small
+PNR_CORES ?= 3
+PNR_DIR := $(BUILD)/pnr
+PNR_SYNTH := $(PNR_DIR)/synth
+PNR_RESULTS := $(PNR_DIR)/results/asap7/tmb/$(PNR_BUILD)
+PNR_REPORTS := $(PNR_DIR)/reports/asap7/tmb/$(PNR_BUILD)
+PNR_LOGS := $(PNR_DIR)/logs/asap7/tmb/$(PNR_BUILD)
+PNR_TIMES := $(PNR_DIR)/stage_times.txt
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  FLOW_VARIANT=$(PNR_BUILD) WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(PNR_SYNTH)/tmb_top.v \
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr-layout pnr-report pnr-eqcheck check-laypnr
+
+check-laypnr:
+	@command -v $(LAYPNR) >/dev/null || { echo "missing tool: $(LAYPNR)"; exit 1; }
+	@command -v $(EQCHECK) >/dev/null || { echo "missing tool: $(EQCHECK)"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+
+# Every step runs even after a failure, so that one call shows every check. A missing result then
+# fails the steps behind it.
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	$(MAKE) --no-print-directory pnr-eqcheck || status=1; \
+	cat $(PNR_TIMES); \
+	exit $$status
+
+pnr-layout: | check-laypnr
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_SYNTH) $(PNR_RESULTS)
+	@start=$$(date +%s); \
+	$(GATESYN) tools/synth.tcl $(PNR_BUILD) $(PNR_SYNTH) $(PNR_CORES) $(PNR_SYNTH)/stages \
+	  > $(PNR_SYNTH)/synth.log 2>&1 || { tail -n 20 $(PNR_SYNTH)/synth.log; exit 1; }; \
+	echo "synthesis $$(( $$(date +%s) - start )) s" >> $(PNR_TIMES)
+	cp -p $(PNR_SYNTH)/tmb_top.v $(PNR_RESULTS)/1_2_yosys.v
+	cp -p syn/tmb_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@start=$$(date +%s); \
+	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1; status=$$?; \
+	echo "layout $$(( $$(date +%s) - start )) s" >> $(PNR_TIMES); \
+	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_DIR)/flow.log; exit 1; fi
+
+pnr-report:
+	python3 scripts/pnr_report.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS)
+
+# EQUIVALENCE OF THE ROUTED NETLIST
+# Proved in two jobs whose chain gives the routed netlist against the RTL: the synthesized netlist
+# against the RTL's reference, guided by the synthesis stages, then the routed netlist against the
+# synthesized one, gate against gate. eqcheck refuses inputs in its working folder and paths through
+# links, so each job copies its inputs one folder below its own folder. The two clocks are
+# asynchronous, so the pulse rule is off and crossings are not checked. The reference holds x where
+# the RTL leaves a value open (reads past the end of an array, defaults of cases), so an x of the
+# reference may take any value.
+PNR_EQ := $(PNR_DIR)/eqcheck
+comma := ,
+PNR_EQ_WALL ?= 5400
+PNR_EQ_THREADS ?= 2
+PNR_EQ_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  fakeram7_2048x39.lib fakeram7_256x32.lib fakeregfile_64x64.lib)
+
+# The job file of $(1), golden $(2) and candidate $(3) in in/, then its other keys $(4)
+define eqcheck_job
+@libs=""; for lib in $(PNR_EQ_LIBS); do libs="$$libs, '$$lib'"; done; \
+{ \
+  echo "input_paths:"; \
+  echo "  - [$(2)]"; \
+  echo "  - [$(3)]"; \
+  echo "verilog_design1_top: 'tmb_top'"; \
+  echo "verilog_design2_top: 'tmb_top'"; \
+  echo "liberty_files: [$${libs#, }]"; \
+  echo "mode: replace"; \
+  echo "clock: ['clk', 'tck']"; \
+  echo "control_rule: off"; \
+  for line in $(4); do echo "$$line" | tr '=' ' '; done; \
+  echo "report_json: 'report.json'"; \
+  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+  echo "threads: $(PNR_EQ_THREADS)"; \
+} > $(1)/job.yaml
+endef
+
+# Runs the job in $(1) and leaves passed there only on exit 0
+define eqcheck_run
+@start=$$(date +%s); \
+cd $(1) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+echo "equivalence, $(2): $$(( $$(date +%s) - start )) s, exit $$status" >> $(PNR_TIMES); \
+grep -v "search is at work" eqcheck.log | tail -n 4; \
+if [ $$status -ne 0 ]; then echo "pnr-eqcheck: $(2) not proved, eqcheck exit $$status"; exit 1; fi; \
+touch passed
+endef
+
+pnr-eqcheck: $(PNR_EQ)/rtl/passed $(PNR_EQ)/layout/passed
+
+$(PNR_EQ)/rtl/passed: | check-laypnr
+	@for file in $(PNR_SYNTH)/reference.v $(PNR_SYNTH)/reference.v.boxes $(PNR_SYNTH)/tmb_top.v; do \
+	  test -f $$file || { echo "pnr-eqcheck: no $$file"; exit 1; }; \
+	done
+	@test -d $(PNR_SYNTH)/stages || { echo "pnr-eqcheck: no synthesis stages"; exit 1; }
+	rm -rf $(@D) && mkdir -p $(@D)/in
+	cp $(PNR_SYNTH)/reference.v $(PNR_SYNTH)/reference.v.boxes $(@D)/in/
+	cp $(PNR_SYNTH)/tmb_top.v $(@D)/in/synthesized.v
+	cp -r $(PNR_SYNTH)/stages $(@D)/in/stages
+	$(call eqcheck_job,$(@D),'in/reference.v'$(comma) 'in/reference.v.boxes',\
+	  'in/synthesized.v'$(comma) 'in/reference.v.boxes',golden_x:=dont_care coarse_cells:=true \
+	  "hints:=['in/stages']")
+	$(call eqcheck_run,$(@D),synthesized netlist against the RTL)
+
+$(PNR_EQ)/layout/passed: | check-laypnr
+	@for file in $(PNR_SYNTH)/tmb_top.v $(PNR_RESULTS)/6_final.v; do \
+	  test -f $$file || { echo "pnr-eqcheck: no $$file"; exit 1; }; \
+	done
+	rm -rf $(@D) && mkdir -p $(@D)/in
+	cp $(PNR_SYNTH)/tmb_top.v $(@D)/in/synthesized.v
+	cp $(PNR_RESULTS)/6_final.v $(@D)/in/routed.v
+	$(call eqcheck_job,$(@D),'in/synthesized.v','in/routed.v',)
+	$(call eqcheck_run,$(@D),routed netlist against the synthesized one)
