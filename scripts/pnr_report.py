@@ -39,20 +39,36 @@ def metric(metrics, path, key):
 
 
 def corner_slacks(path):
-    """Worst slack of each corner and delay, from the pairs of header and report_worst_slack line."""
+    """Worst slack of each corner and delay, over the path groups of report_checks -format end."""
     slacks = {}
-    lines = [line.strip() for line in read_text(path).splitlines() if line.strip()]
-    if len(lines) % 2:
-        raise ReportError(f"{path}: odd number of lines")
-    for header, value in zip(lines[0::2], lines[1::2]):
-        head = re.fullmatch(r"corner (\S+) (max|min)", header)
-        body = re.fullmatch(r"worst slack (max|min) (-?\d+(?:\.\d+)?)", value)
-        if not head or not body or head.group(2) != body.group(1):
-            raise ReportError(f"{path}: cannot read '{header}' / '{value}'")
-        slacks[(head.group(1), head.group(2))] = float(body.group(2))
+    section = None
+    known = (r"(min_delay/hold|max_delay/setup) group .+", r"Required\s+Actual", r"Endpoint\s+Delay\s+Delay\s+Slack",
+             r"-+")
+    for line in read_text(path).splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        head = re.fullmatch(r"corner (\S+) (max|min)", line)
+        if head:
+            section = (head.group(1), head.group(2))
+            if section in slacks:
+                raise ReportError(f"{path}: corner {section[0]} {section[1]} twice")
+            slacks[section] = None
+            continue
+        if section is None:
+            raise ReportError(f"{path}: cannot read '{line}' before the first corner")
+        row = re.fullmatch(r"\S+ \(\S+\)\s+-?\d+\.\d+\s+-?\d+\.\d+\s+(-?\d+\.\d+) \((MET|VIOLATED)\)", line)
+        if row:
+            value = float(row.group(1))
+            if (value < 0) != (row.group(2) == "VIOLATED"):
+                raise ReportError(f"{path}: slack and verdict disagree in '{line}'")
+            if slacks[section] is None or value < slacks[section]:
+                slacks[section] = value
+        elif not any(re.fullmatch(pattern, line) for pattern in known):
+            raise ReportError(f"{path}: cannot read '{line}'")
     for corner in CORNERS:
         for delay in DELAYS:
-            if (corner, delay) not in slacks:
+            if slacks.get((corner, delay)) is None:
                 raise ReportError(f"{path}: no {delay} slack at corner {corner}")
     return slacks
 

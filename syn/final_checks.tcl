@@ -1,6 +1,7 @@
 # Runs after the flow's final report, on the routed block with its extracted parasitics.
 
 # CORNER SLACK
+# The worst endpoint of every path group at each corner, as report_worst_slack takes no corner
 set corner_file $::env(REPORTS_DIR)/6_corners.rpt
 file delete $corner_file
 foreach corner $::env(CORNERS) {
@@ -8,7 +9,8 @@ foreach corner $::env(CORNERS) {
     set handle [open $corner_file a]
     puts $handle "corner $corner $delay"
     close $handle
-    report_worst_slack -$delay -corner $corner -digits 2 >> $corner_file
+    report_checks -path_delay $delay -corner $corner -group_path_count 1 -format end -digits 2 \
+      >> $corner_file
   }
 }
 
@@ -42,6 +44,6 @@ puts $handle "unrouted nets $unrouted"
 close $handle
 
 # CONSTRAINTS
-# Ports without a delay and endpoints without a clock, for a check that every port is timed
-check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock \
+# Ports without a minimum or maximum delay, untimed endpoints and registers without a clock
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay -no_clock \
   > $::env(REPORTS_DIR)/6_check_setup.rpt
