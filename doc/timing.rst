@@ -394,3 +394,65 @@ Not yet run
 - Layout and equivalence of the netlist with the RTL. The small build's netlist is simulated (see
   the test plan), the large build's is not.
 - The macros at the slow corner, for which the PDK has no Liberty view.
+
+Layout
+------
+
+We lay out the small build whole, from the same constraints and one flow configuration
+(``syn/config.mk``), with ``make pnr``. The small build is the reduced size of the design: it holds
+every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist has
+494,918 cells, 119,037 of them registers, and 8 macros. Setup is signed off at the slow corner (``WC``)
+and hold at the fast one (``BC``), and both are checked at both corners on the routed, extracted
+layout. The floorplan starts at 40% utilization, and hold is repaired to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are described with the
+tools.
+
+Results
+~~~~~~~
+
+The run of ``make pnr`` on the current RTL did not reach detailed routing within the time we had, on
+3 cores of a shared and heavily loaded machine. It was still in global routing when we stopped, so
+there is no routed netlist yet, no router DRC count and no slack on extracted wires. The figures
+below come from the flow's logs and reports of that run up to clock tree synthesis, where parasitics
+are estimated from placement.
+
+.. list-table:: Small build after clock tree synthesis, estimated parasitics
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - instances (with hold and clock buffers, taps and fill)
+     - 649,208
+   * - cell area
+     - 110,609 um²
+   * - utilization
+     - 45.3%
+   * - clock tree of ``clk``
+     - 118,611 sinks, latency 417.7 to 680.9 ps, skew 263.2 ps
+   * - worst setup slack, both corners
+     - +0.07 ps
+   * - worst hold slack, both corners
+     - -553.9 ps, total -600,874 ps
+   * - worst hold slack at ``BC`` from input ports
+     - -335.3 ps (``func_read[14]`` to ``read_done`` of slot 2's memory wrapper, node 3)
+   * - worst hold slack at ``BC`` between registers
+     - -13.0 ps on ``clk`` (``power_grant[2]`` of node 0), -16.7 ps on ``tck`` (TAP bridge FIFOs)
+   * - worst hold slack at ``BC`` to output ports
+     - +411.7 ps (``port_out_data``)
+
+Hold is the open problem. After the clock tree, 32,897 endpoints missed hold. Most of them are fed by
+the functional array ports (``func_read``, ``func_write`` and their address and data), whose minimum
+input delay of 40 ps is measured from the ideal clock at the port, while the clock reaches the
+registers behind them some 400 ps later at ``BC``. The hold repair inserted 108,188 buffers and then
+stopped at its buffer limit with violations left, and gave back the setup slack it had taken on 2,335
+endpoints. This is not fixed by a margin. It needs either fewer hold endpoints behind the ports or a
+smaller clock insertion delay, and the choice has not been made.
+
+The scan clock outputs were first driven by a clock gate. In a run on that RTL, 4 endpoints missed
+setup after the clock tree, the worst ``scan_clk[0]`` by 256.6 ps. We stopped that run there, so its
+other endpoints and its hold were not looked at. ``scan_clk`` is now a register beside ``scan_in`` and
+``scan_enable``, and no ``scan_clk`` path appears in the repair logs of the run above.
+
+Step times of the run, wall clock on the loaded machine: synthesis with its stages and reference
+535 s, floorplan 107 s, global placement 1,171 s, resizing 173 s, detailed placement 245 s and clock
+tree synthesis with its repair 1,076 s.
