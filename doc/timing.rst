@@ -410,43 +410,53 @@ tools.
 Results
 ~~~~~~~
 
-The run of ``make pnr`` on the current RTL did not reach detailed routing within the time we had, on
-3 cores of a shared and heavily loaded machine. It was still in global routing when we stopped, so
-there is no routed netlist yet, no router DRC count and no slack on extracted wires. The figures
-below come from the flow's logs and reports of that run up to clock tree synthesis, where parasitics
-are estimated from placement.
+The run of ``make pnr`` on the current RTL had not finished detailed routing by the time we stopped,
+on 3 cores of a shared and heavily loaded machine. There is therefore no routed netlist yet, no router
+DRC count and no slack on extracted wires, and the equivalence of the routed netlist was not checked.
+The figures below come from the flow's logs of that run. Parasitics are estimated from placement after
+the clock tree and from the global routes after global routing.
 
-.. list-table:: Small build after clock tree synthesis, estimated parasitics
+.. list-table:: Small build before detailed routing
    :header-rows: 1
 
    * - figure
-     - value
+     - after the clock tree
+     - after global routing
    * - instances (with hold and clock buffers, taps and fill)
      - 649,208
-   * - cell area
-     - 110,609 um²
+     - 659,378
+   * - cell area (um²)
+     - 110,609
+     - 111,425
    * - utilization
      - 45.3%
-   * - clock tree of ``clk``
-     - 118,611 sinks, latency 417.7 to 680.9 ps, skew 263.2 ps
-   * - worst setup slack, both corners
-     - +0.07 ps
-   * - worst hold slack, both corners
-     - -553.9 ps, total -600,874 ps
-   * - worst hold slack at ``BC`` from input ports
-     - -335.3 ps (``func_read[14]`` to ``read_done`` of slot 2's memory wrapper, node 3)
-   * - worst hold slack at ``BC`` between registers
-     - -13.0 ps on ``clk`` (``power_grant[2]`` of node 0), -16.7 ps on ``tck`` (TAP bridge FIFOs)
-   * - worst hold slack at ``BC`` to output ports
-     - +411.7 ps (``port_out_data``)
+     - 45.7%
+   * - worst setup slack, both corners (ps)
+     - +0.07
+     - +0.10
+   * - worst hold slack, both corners (ps)
+     - -553.9
+     - +20.1
+   * - hold endpoints that missed before the repair of the step
+     - 32,897
+     - 5,094
+   * - hold buffers inserted by the step
+     - 108,188
+     - 10,159
 
-Hold is the open problem. After the clock tree, 32,897 endpoints missed hold. Most of them are fed by
-the functional array ports (``func_read``, ``func_write`` and their address and data), whose minimum
-input delay of 40 ps is measured from the ideal clock at the port, while the clock reaches the
-registers behind them some 400 ps later at ``BC``. The hold repair inserted 108,188 buffers and then
-stopped at its buffer limit with violations left, and gave back the setup slack it had taken on 2,335
-endpoints. This is not fixed by a margin. It needs either fewer hold endpoints behind the ports or a
-smaller clock insertion delay, and the choice has not been made.
+The clock tree of ``clk`` has 118,611 sinks, a latency of 417.7 to 680.9 ps and a skew of 263.2 ps.
+Global routing left one gcell edge over its adjusted capacity and no antenna violation.
+
+Most hold misses are on paths from the functional array ports (``func_read``, ``func_write`` and
+their address and data). Their minimum input delay of 40 ps is measured from the ideal clock at the
+port, while the clock reaches the registers behind them some 400 ps later at ``BC``. The worst of them
+after the clock tree, at ``BC``, ran from ``func_read[14]`` to ``read_done`` of slot 2's memory wrapper
+in node 3 (-335.3 ps). The worst register-to-register misses at ``BC`` were -13.0 ps on ``clk`` and
+-16.7 ps on ``tck``, and the output ports met hold by 411.7 ps or more. The repair after the clock tree
+stopped at its buffer limit with violations left. The repair after global routing met hold with the
+margin of 20 ps at a cost of 10,159 more buffers. The layout then holds 118,347 hold buffers, 18% of
+its instances.
+Whether hold and setup still hold on the extracted, routed wires is open until the run finishes.
 
 The scan clock outputs were first driven by a clock gate. In a run on that RTL, 4 endpoints missed
 setup after the clock tree, the worst ``scan_clk[0]`` by 256.6 ps. We stopped that run there, so its
@@ -454,5 +464,5 @@ other endpoints and its hold were not looked at. ``scan_clk`` is now a register 
 ``scan_enable``, and no ``scan_clk`` path appears in the repair logs of the run above.
 
 Step times of the run, wall clock on the loaded machine: synthesis with its stages and reference
-535 s, floorplan 107 s, global placement 1,171 s, resizing 173 s, detailed placement 245 s and clock
-tree synthesis with its repair 1,076 s.
+535 s, floorplan 107 s, global placement 1,168 s, resizing 173 s, detailed placement 245 s, clock tree
+synthesis with its repair 1,076 s and global routing with its repair 922 s.
