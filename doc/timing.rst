@@ -410,59 +410,93 @@ tools.
 Results
 ~~~~~~~
 
-The run of ``make pnr`` on the current RTL had not finished detailed routing by the time we stopped,
-on 3 cores of a shared and heavily loaded machine. There is therefore no routed netlist yet, no router
-DRC count and no slack on extracted wires, and the equivalence of the routed netlist was not checked.
-The figures below come from the flow's logs of that run. Parasitics are estimated from placement after
-the clock tree and from the global routes after global routing.
+One run of ``make pnr`` on the current RTL, on 3 cores of a shared and heavily loaded machine, routed
+the whole small build. Its figures, from the final report on the extracted parasitics, are:
 
-.. list-table:: Small build before detailed routing
+.. list-table:: Small build after routing
    :header-rows: 1
 
    * - figure
-     - after the clock tree
-     - after global routing
-   * - instances (with hold and clock buffers, taps and fill)
-     - 649,208
-     - 659,378
-   * - cell area (um²)
-     - 110,609
-     - 111,425
+     - value
+     - target
+   * - instances, fill and tap cells included
+     - 1,443,450
+     - 
+   * - cell area
+     - 111,425 um²
+     - 
    * - utilization
-     - 45.3%
      - 45.7%
-   * - worst setup slack, both corners (ps)
-     - +0.07
-     - +0.10
-   * - worst hold slack, both corners (ps)
-     - -553.9
-     - +20.1
-   * - hold endpoints that missed before the repair of the step
-     - 32,897
-     - 5,094
-   * - hold buffers inserted by the step
-     - 108,188
-     - 10,159
+     - 
+   * - worst setup slack at ``WC``
+     - -91.36 ps (missed)
+     - no negative slack
+   * - worst hold slack at ``WC``
+     - +15.38 ps
+     - no negative slack
+   * - worst setup slack at ``BC``
+     - +1,001.07 ps
+     - no negative slack
+   * - worst hold slack at ``BC``
+     - +13.03 ps
+     - no negative slack
+   * - router DRC violations
+     - 0
+     - 0
+   * - unrouted nets
+     - 0 of 641,070
+     - 0
+   * - ports without a minimum or maximum delay, untimed endpoints
+     - 0
+     - 0
 
-The clock tree of ``clk`` has 118,611 sinks, a latency of 417.7 to 680.9 ps and a skew of 263.2 ps.
-Global routing left one gcell edge over its adjusted capacity and no antenna violation.
+Setup at the slow corner is missed. The ten worst endpoints of ``clk`` are bit 15 of rows of the flop
+RAM ``main_ram`` of node 1, slot 0 (``memory[49][15]`` at -91.36 ps). We have not yet traced the start
+of that path. Before detailed routing the same run met setup by 0.10 ps with global-route parasitics,
+so the routed wires took about 91 ps.
 
-Most hold misses are on paths from the functional array ports (``func_read``, ``func_write`` and
+Hold needed most of the layout's buffers. After the clock tree 32,897 endpoints missed hold (worst
+-553.9 ps), most of them on paths from the functional array ports (``func_read``, ``func_write`` and
 their address and data). Their minimum input delay of 40 ps is measured from the ideal clock at the
-port, while the clock reaches the registers behind them some 400 ps later at ``BC``. The worst of them
-after the clock tree, at ``BC``, ran from ``func_read[14]`` to ``read_done`` of slot 2's memory wrapper
-in node 3 (-335.3 ps). The worst register-to-register misses at ``BC`` were -13.0 ps on ``clk`` and
--16.7 ps on ``tck``, and the output ports met hold by 411.7 ps or more. The repair after the clock tree
-stopped at its buffer limit with violations left. The repair after global routing met hold with the
-margin of 20 ps at a cost of 10,159 more buffers. The layout then holds 118,347 hold buffers, 18% of
-its instances.
-Whether hold and setup still hold on the extracted, routed wires is open until the run finishes.
+port, while the clock reaches the registers behind them some 400 ps later at ``BC`` (the tree of
+``clk`` has 118,611 sinks, a latency of 417.7 to 680.9 ps and a skew of 263.2 ps). The worst at ``BC``
+ran from ``func_read[14]`` to ``read_done`` of slot 2's memory wrapper in node 3 (-335.3 ps). The repair
+after the clock tree inserted 108,188 hold buffers and stopped at its buffer limit. The repair after
+global routing inserted 10,159 more and met hold with its margin of 20 ps, and the routed layout keeps
+at least 13 ps at both corners. Setup was +0.07 ps after the clock tree and +0.10 ps after global
+routing, so the layout went into detailed routing with no setup margin.
 
 The scan clock outputs were first driven by a clock gate. In a run on that RTL, 4 endpoints missed
 setup after the clock tree, the worst ``scan_clk[0]`` by 256.6 ps. We stopped that run there, so its
 other endpoints and its hold were not looked at. ``scan_clk`` is now a register beside ``scan_in`` and
-``scan_enable``, and no ``scan_clk`` path appears in the repair logs of the run above.
+``scan_enable``, and no ``scan_clk`` path appears among the violations of the routed run.
 
-Step times of the run, wall clock on the loaded machine: synthesis with its stages and reference
-535 s, floorplan 107 s, global placement 1,168 s, resizing 173 s, detailed placement 245 s, clock tree
-synthesis with its repair 1,076 s and global routing with its repair 922 s.
+Equivalence was proved for the layout step only. The routed netlist is equal to the synthesized one
+(55 s). The proof of the synthesized netlist against the RTL was left undecided when its wall-clock
+budget of 4,000 s ran out, so the routed netlist is not yet proved equal to the RTL.
+
+.. list-table:: Wall time of each step, on the loaded machine
+   :header-rows: 1
+
+   * - step
+     - time (s)
+   * - synthesis with its stages and reference
+     - 535
+   * - floorplan, macros, taps and power grid
+     - 107
+   * - global placement
+     - 1,168
+   * - resizing and detailed placement
+     - 419
+   * - clock tree and its repair
+     - 1,076
+   * - global routing and its repair
+     - 923
+   * - detailed routing
+     - 459
+   * - fill and final report
+     - 191
+   * - equivalence, synthesized netlist against the RTL
+     - 4,002, undecided
+   * - equivalence, routed netlist against the synthesized one
+     - 55
