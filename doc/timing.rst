@@ -394,3 +394,109 @@ Not yet run
 - Layout and equivalence of the netlist with the RTL. The small build's netlist is simulated (see
   the test plan), the large build's is not.
 - The macros at the slow corner, for which the PDK has no Liberty view.
+
+Layout
+------
+
+We lay out the small build whole, from the same constraints and one flow configuration
+(``syn/config.mk``), with ``make pnr``. The small build is the reduced size of the design: it holds
+every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist has
+494,918 cells, 119,037 of them registers, and 8 macros. Setup is signed off at the slow corner (``WC``)
+and hold at the fast one (``BC``), and both are checked at both corners on the routed, extracted
+layout. The floorplan starts at 40% utilization, and hold is repaired to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are described with the
+tools.
+
+Results
+~~~~~~~
+
+One run of ``make pnr`` on the current RTL, on 3 cores of a shared and heavily loaded machine, routed
+the whole small build. Its figures, from the final report on the extracted parasitics, are:
+
+.. list-table:: Small build after routing
+   :header-rows: 1
+
+   * - figure
+     - value
+     - target
+   * - instances, fill and tap cells included
+     - 1,443,450
+     - 
+   * - cell area
+     - 111,425 um²
+     - 
+   * - utilization
+     - 45.7%
+     - 
+   * - worst setup slack at ``WC``
+     - -91.36 ps (missed)
+     - no negative slack
+   * - worst hold slack at ``WC``
+     - +15.38 ps
+     - no negative slack
+   * - worst setup slack at ``BC``
+     - +1,001.07 ps
+     - no negative slack
+   * - worst hold slack at ``BC``
+     - +13.03 ps
+     - no negative slack
+   * - router DRC violations
+     - 0
+     - 0
+   * - unrouted nets
+     - 0 of 641,070
+     - 0
+   * - ports without a minimum or maximum delay, untimed endpoints
+     - 0
+     - 0
+
+Setup at the slow corner is missed. The ten worst endpoints of ``clk`` are bit 15 of rows of the flop
+RAM ``main_ram`` of node 1, slot 0 (``memory[49][15]`` at -91.36 ps). We have not yet traced the start
+of that path. Before detailed routing the same run met setup by 0.10 ps with global-route parasitics,
+so the routed wires took about 91 ps.
+
+Hold needed most of the layout's buffers. After the clock tree 32,897 endpoints missed hold (worst
+-553.9 ps), most of them on paths from the functional array ports (``func_read``, ``func_write`` and
+their address and data). Their minimum input delay of 40 ps is measured from the ideal clock at the
+port, while the clock reaches the registers behind them some 400 ps later at ``BC`` (the tree of
+``clk`` has 118,611 sinks, a latency of 417.7 to 680.9 ps and a skew of 263.2 ps). The worst at ``BC``
+ran from ``func_read[14]`` to ``read_done`` of slot 2's memory wrapper in node 3 (-335.3 ps). The repair
+after the clock tree inserted 108,188 hold buffers and stopped at its buffer limit. The repair after
+global routing inserted 10,159 more and met hold with its margin of 20 ps, and the routed layout keeps
+at least 13 ps at both corners. Setup was +0.07 ps after the clock tree and +0.10 ps after global
+routing, so the layout went into detailed routing with no setup margin.
+
+The scan clock outputs were first driven by a clock gate. In a run on that RTL, 4 endpoints missed
+setup after the clock tree, the worst ``scan_clk[0]`` by 256.6 ps. We stopped that run there, so its
+other endpoints and its hold were not looked at. ``scan_clk`` is now a register beside ``scan_in`` and
+``scan_enable``, and no ``scan_clk`` path appears among the violations of the routed run.
+
+Equivalence was proved for the layout step only. The routed netlist is equal to the synthesized one
+(55 s). The proof of the synthesized netlist against the RTL was left undecided when its wall-clock
+budget of 4,000 s ran out, so the routed netlist is not yet proved equal to the RTL.
+
+.. list-table:: Wall time of each step, on the loaded machine
+   :header-rows: 1
+
+   * - step
+     - time (s)
+   * - synthesis with its stages and reference
+     - 535
+   * - floorplan, macros, taps and power grid
+     - 107
+   * - global placement
+     - 1,168
+   * - resizing and detailed placement
+     - 419
+   * - clock tree and its repair
+     - 1,076
+   * - global routing and its repair
+     - 923
+   * - detailed routing
+     - 459
+   * - fill and final report
+     - 191
+   * - equivalence, synthesized netlist against the RTL
+     - 4,002, undecided
+   * - equivalence, routed netlist against the synthesized one
+     - 55
