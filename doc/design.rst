@@ -239,7 +239,8 @@ Scan
 ----
 
 ``tmb_scan_node`` stages the node's slice of each scan packet in one half of a double buffer and shifts
-it, through ``tmb_clock_gate`` at a quarter of ``clk``, only after the packet's last flit says pass. The
+it at a quarter of ``clk`` only after the packet's last flit says pass. The scan clock comes from a
+register beside ``scan_in`` and ``scan_enable``, so all three leave the block with the same timing. The
 next packet is staged in the other half meanwhile. Injection tags each scan packet with the number of
 captures taken before it, in the flit's epoch field, which scan data otherwise leaves at zero. A packet
 whose count is ahead of the strobes the node has seen is staged for the next pattern, left out of the

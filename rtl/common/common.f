@@ -1,5 +1,4 @@
 rtl/common/tmb_fifo.sv
 rtl/common/tmb_sync.sv
 rtl/common/tmb_reset_sync.sv
-rtl/common/tmb_clock_gate.sv
 rtl/common/tmb_async_fifo.sv
