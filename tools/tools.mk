@@ -4,11 +4,10 @@ POPPY ?= poppy
 
 # ELABORATION
 # Reads each build as synthesis would and refuses latches, loops, undriven and multiply driven nets.
-# The clock gate cell is a black box, as it maps to the library's integrated clock gate.
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
-	$(GATESYN) lint --top tmb_top --rules chip --no-latches --blackbox tmb_clock_gate -f rtl/tmb_$*.f
+	$(GATESYN) lint --top tmb_top --rules chip --no-latches -f rtl/tmb_$*.f
 
 # SYNTHESIS
 # Full-size synthesis of each build at the slow corner and the core clock, with the worst setup path
