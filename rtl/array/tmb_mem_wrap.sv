@@ -237,6 +237,32 @@ module tmb_mem_wrap
   assign spare_write       = request_raw ? write_addr[ADDR_BITS-1:1] == '0 : write_hit;
   assign spare_write_index = request_raw ? write_addr[0] : write_index;
 
+  // SPARE ROW ACCESS
+  logic  spare_read_enable;
+  logic  spare_read_addr;
+  logic  spare_write_enable;
+  logic  spare_write_addr;
+  phys_t spare_write_data;
+
+  if (LATENCY == 2) begin : g_spare_late
+    // The spare-row RAM runs a clock behind the main RAM, from registered CAM decisions, and its
+    // read data takes the place of the output register. Reads and writes stay in order because
+    // both move by the same clock. These registers load in reset like the functional ports.
+    always_ff @(posedge clk) begin
+      spare_read_enable  <= read_enable && spare_read;
+      spare_read_addr    <= spare_read_index;
+      spare_write_enable <= write_request && spare_write;
+      spare_write_addr   <= spare_write_index;
+      spare_write_data   <= write_data;
+    end
+  end else begin : g_spare_direct
+    assign spare_read_enable  = read_enable && spare_read;
+    assign spare_read_addr    = spare_read_index;
+    assign spare_write_enable = write_request && spare_write;
+    assign spare_write_addr   = spare_write_index;
+    assign spare_write_data   = write_data;
+  end
+
   // RAMS
   phys_t main_ram_data;
   phys_t spare_ram_data;
@@ -262,12 +288,12 @@ module tmb_mem_wrap
         .ADDR_BITS(1)
     ) spare_ram (
         .clk(clk),
-        .read(read_enable && spare_read),
-        .read_addr(spare_read_index),
+        .read(spare_read_enable),
+        .read_addr(spare_read_addr),
         .read_data(spare_ram_data),
-        .write(write_request && spare_write),
-        .write_addr(spare_write_index),
-        .write_data(write_data)
+        .write(spare_write_enable),
+        .write_addr(spare_write_addr),
+        .write_data(spare_write_data)
     );
   end else begin : g_single_port
     tmb_ram_1p #(
@@ -289,10 +315,10 @@ module tmb_mem_wrap
         .ADDR_BITS(1)
     ) spare_ram (
         .clk(clk),
-        .enable((read_enable && spare_read) || (write_request && spare_write)),
-        .write(write_request),
-        .addr(write_request ? spare_write_index : spare_read_index),
-        .write_data(write_data),
+        .enable(spare_read_enable || spare_write_enable),
+        .write(spare_write_enable),
+        .addr(spare_write_enable ? spare_write_addr : spare_read_addr),
+        .write_data(spare_write_data),
         .read_data(spare_ram_data)
     );
   end
@@ -329,10 +355,11 @@ module tmb_mem_wrap
 
     always_ff @(posedge clk) begin
       if (read_done) begin
-        main_data  <= main_ram_data;
-        spare_data <= spare_ram_data;
+        main_data <= main_ram_data;
       end
     end
+
+    assign spare_data = spare_ram_data;
   end else begin : g_direct
     assign spare_select = spare_select_ram;
     assign main_data    = main_ram_data;
