@@ -106,7 +106,7 @@ module tmb_merge
   route_t b_route;
   command_t b_command;
   entry_t emit_entry;
-  entry_t commit_entry;
+  entry_t part_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign fifo_command = command_t'(fifo_flit.data);
@@ -247,12 +247,17 @@ module tmb_merge
   logic [NODE_BITS-1:0] part_node;
   logic [SLOT_MASK_BITS-1:0] part_slots;
   logic [OPCODE_BITS-1:0] part_opcode;
-  logic part_error;
   word_t part_flags;
   logic [HALF_BITS:0] part_low;  // lower half of the sum, with its carry
   logic [HALF_BITS-1:0] part_high;  // upper half of the sum, without that carry
   logic [PART_WORD_BITS-1:0] part_word;  // words after the route word, saturating
   logic part_live;
+  logic part_take;  // the entry waits for this node
+  logic part_leads;  // first answer, which gives the entry its opcode and slots
+  logic part_complete;  // last answer
+  logic [NODE_MASK_BITS-1:0] part_bit;
+  logic [NODE_MASK_BITS-1:0] part_responders;
+  logic [NODE_MASK_BITS-1:0] part_errors;
   logic commit;
   logic commit_take;
 
@@ -273,25 +278,37 @@ module tmb_merge
     end
   end
 
-  // The entry's total is read at the command word and the count is added to it in halves in its own
-  // clock, so the commit only adds the carry into the upper half. The previous part's commit has
-  // always been written by the command word.
+  // The entry is read at the command word, and the part's take, completion and new fields are formed
+  // from it there, so the commit only writes them back. The count is added to the total in halves in
+  // its own clock, and the commit adds the carry into the upper half. The previous part's commit has
+  // always been written by the command word, and a freed entry clears part_live, so the entry cannot
+  // change between the command word and the commit.
+  assign part_entry = entry[part_index];
+  assign part_bit   = NODE_MASK_BITS'(1) << part_node;
+
   always_ff @(posedge clk) begin
     if (part_first) begin
       part_index <= a_index;
       part_node  <= b_route.dest[NODE_BITS-1:0];
       part_slots <= b_route.slot_mask;
-      part_flags <= '0;
       part_word  <= '0;
     end else if (part_rest) begin
       unique case (part_word)
         2'd0: begin
           part_opcode <= b_command.opcode;
-          part_error  <= (b_command.status != ST_OK);
-          part_low    <= {1'b0, entry[part_index].total[HALF_BITS-1:0]};
-          part_high   <= entry[part_index].total[WORD_BITS-1:HALF_BITS];
+          part_take <= entry_valid[part_index] && !entry_complete[part_index]
+              && ((part_entry.expected & part_bit) != '0)
+              && ((part_entry.responders & part_bit) == '0);
+          part_leads <= part_entry.responders == '0;
+          part_complete <= (part_entry.responders | part_bit) == part_entry.expected;
+          part_responders <= part_entry.responders | part_bit;
+          part_errors <= (b_command.status != ST_OK) ? (part_entry.errors | part_bit) :
+              part_entry.errors;
+          part_flags <= part_entry.flags;
+          part_low <= {1'b0, part_entry.total[HALF_BITS-1:0]};
+          part_high <= part_entry.total[WORD_BITS-1:HALF_BITS];
         end
-        2'd1: part_flags <= b_flit.data;
+        2'd1: part_flags <= part_flags | b_flit.data;
         2'd2: begin
           part_low  <= part_low[HALF_BITS-1:0] + (HALF_BITS + 1)'(b_flit.data[HALF_BITS-1:0]);
           part_high <= part_high + b_flit.data[WORD_BITS-1:HALF_BITS];
@@ -360,17 +377,11 @@ module tmb_merge
   end
 
   // TABLE UPDATE
-  logic [NODE_MASK_BITS-1:0] commit_bit;
-  logic [NODE_MASK_BITS-1:0] commit_responders;
   logic emit_free;
 
-  assign commit_entry = entry[part_index];
-  assign commit_bit = NODE_MASK_BITS'(1) << part_node;
-  assign commit_responders = commit_entry.responders | commit_bit;
-  assign emit_free = emit_go && (emit_word == EMIT_LAST);
-  assign free_mask = emit_free ? (ENTRIES'(1) << emit_index) : '0;
-  assign commit_take = commit && part_live && entry_valid[part_index] && !entry_complete[part_index]
-      && ((commit_entry.expected & commit_bit) != '0) && ((commit_entry.responders & commit_bit) == '0);
+  assign emit_free   = emit_go && (emit_word == EMIT_LAST);
+  assign free_mask   = emit_free ? (ENTRIES'(1) << emit_index) : '0;
+  assign commit_take = commit && part_live && part_take;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -382,7 +393,7 @@ module tmb_merge
         entry_complete[free_index] <= 1'b0;
       end
       if (commit_take) begin
-        entry_complete[part_index] <= (commit_responders == commit_entry.expected);
+        entry_complete[part_index] <= part_complete;
       end
       if (emit_free) begin
         entry_valid[emit_index] <= 1'b0;
@@ -405,15 +416,13 @@ module tmb_merge
       entry[free_index].total <= '0;
     end
     if (commit_take) begin
-      if (commit_entry.responders == '0) begin
+      if (part_leads) begin
         entry[part_index].opcode <= part_opcode;
         entry[part_index].slot_mask <= part_slots;
       end
-      entry[part_index].responders <= commit_responders;
-      if (part_error) begin
-        entry[part_index].errors <= commit_entry.errors | commit_bit;
-      end
-      entry[part_index].flags <= commit_entry.flags | part_flags;
+      entry[part_index].responders <= part_responders;
+      entry[part_index].errors <= part_errors;
+      entry[part_index].flags <= part_flags;
       entry[part_index].total <= {
         part_high + HALF_BITS'(part_low[HALF_BITS]), part_low[HALF_BITS-1:0]
       };

@@ -31,6 +31,10 @@ module tmb_merge_checker
     input logic   [ NODE_MASK_BITS-1:0] commit_bit,
     input logic   [ NODE_MASK_BITS-1:0] commit_expected,
     input logic   [ NODE_MASK_BITS-1:0] commit_previous,
+    input logic                         part_live,
+    input logic                         part_take,
+    input logic                         part_complete,
+    input logic   [ NODE_MASK_BITS-1:0] part_responders,
     input logic                         emit_start,
     input logic   [     INDEX_BITS-1:0] ready_index,
     input logic                         emit_free,
@@ -79,7 +83,19 @@ module tmb_merge_checker
 
   assert property (@(posedge clk) disable iff (rst)
       commit |-> ((commit_bit & commit_expected) != '0) && ((commit_bit & commit_previous) == '0))
-  else $error("tmb_merge: ring sent a part from an unexpected node or a node that already answered");
+  else
+    $error("tmb_merge: ring sent a part from an unexpected node or a node that already answered");
+
+  // The part's fields, formed at its command word, still match the table at the commit
+  assert property (@(posedge clk) disable iff (rst)
+      commit && part_live |-> part_take == (entry_valid[part_index] && !entry_complete[part_index]
+      && ((commit_bit & commit_expected) != '0) && ((commit_bit & commit_previous) == '0)))
+  else $error("tmb_merge: part taken on a stale view of its entry");
+
+  assert property (@(posedge clk) disable iff (rst)
+      commit && part_live |-> part_responders == (commit_previous | commit_bit)
+      && part_complete == ((commit_previous | commit_bit) == commit_expected))
+  else $error("tmb_merge: part completion or responders stale at the commit");
 
   assert property (@(posedge clk) disable iff (rst)
       emit_start |-> entry_valid[ready_index] && entry_complete[ready_index])
@@ -353,9 +369,13 @@ bind tmb_merge tmb_merge_checker #(
     .entry_complete (entry_complete),
     .commit         (commit),
     .part_index     (part_index),
-    .commit_bit     (commit_bit),
-    .commit_expected(commit_entry.expected),
-    .commit_previous(commit_entry.responders),
+    .commit_bit     (part_bit),
+    .commit_expected(entry[part_index].expected),
+    .commit_previous(entry[part_index].responders),
+    .part_live      (part_live),
+    .part_take      (part_take),
+    .part_complete  (part_complete),
+    .part_responders(part_responders),
     .emit_start     (emit_start),
     .ready_index    (ready_index),
     .emit_free      (emit_free),
