@@ -1148,6 +1148,140 @@ module slice_harness
     end_test();
   endtask
 
+  // FUNCTIONAL BACK TO BACK ON THE SPARE ROWS
+  // Each clock of the plan is a write, a read or both. The reads are checked after the read latency
+  // against the reference, which reads before it writes within one clock.
+  int         plan_write     [$];
+  int         plan_read      [$];
+  data_word_t plan_write_data[$];
+
+  function automatic void plan_clock(int write_row, int read_row);
+    plan_write.push_back(write_row);
+    plan_read.push_back(read_row);
+    plan_write_data.push_back(data_word_t'(random.word(WIDTH)));
+  endfunction
+
+  task automatic run_plan();
+    data_word_t due[$];
+    int due_rows[$];
+    int due_at[$];
+    bit from_spare;
+    int clocks;
+    clocks = plan_write.size();
+    for (int k = 0; k < clocks + LATENCY; k++) begin
+      func_write = k < clocks && plan_write[k] >= 0;
+      func_write_addr = func_write ? ROW_BITS'(plan_write[k]) : '0;
+      func_write_data = func_write ? plan_write_data[k] : '0;
+      func_read = k < clocks && plan_read[k] >= 0;
+      func_read_addr = func_read ? ROW_BITS'(plan_read[k]) : '0;
+      if (func_read) begin
+        due.push_back(reference.logical_read(plan_read[k], from_spare));
+        due_rows.push_back(plan_read[k]);
+        due_at.push_back(k + LATENCY - 1);
+      end
+      if (func_write) reference.logical_write(plan_write[k], plan_write_data[k]);
+      @(negedge clk);
+      while (due_at.size() > 0 && due_at[0] == k) begin
+        if (func_read_data != due[0]) begin
+          error($sformatf(
+                "read of row %0d in clock %0d: got %h, expected %h",
+                due_rows[0],
+                k - LATENCY + 1,
+                func_read_data,
+                due[0]
+                ));
+        end
+        void'(due.pop_front());
+        void'(due_rows.pop_front());
+        void'(due_at.pop_front());
+      end
+    end
+    func_write = 1'b0;
+    func_read  = 1'b0;
+    plan_write.delete();
+    plan_read.delete();
+    plan_write_data.delete();
+  endtask
+
+  task automatic test_functional_back_to_back();
+    repair_t value;
+    int spare_rows[2];
+    int other;
+    int write_row;
+    int read_row;
+    begin_test("functional_back_to_back");
+    spare_rows[0] = random.range(0, DEPTH - 1);
+    spare_rows[1] = (spare_rows[0] + random.range(1, DEPTH - 1)) % DEPTH;
+    other = (spare_rows[1] + random.range(1, DEPTH - 2)) % DEPTH;
+    if (other == spare_rows[0]) other = (other + 1) % DEPTH;
+    value = random_repair();
+    value.row0 = '{valid: 1'b1, row: ROW_BITS'(spare_rows[0])};
+    value.row1 = '{valid: 1'b1, row: ROW_BITS'(spare_rows[1])};
+    set_repair(value);
+    reference.repair = repair_now;
+
+    // Stuck main cells under both spare rows show a read served from the main row
+    for (int j = 0; j < 2; j++) begin
+      for (int c = 0; c < 4; c++) main_faults.add(spare_rows[j], random.range(0, WIDTH - 1), c[0]);
+    end
+
+    // Every row of interest holds known data
+    plan_clock(spare_rows[0], -1);
+    plan_clock(spare_rows[1], -1);
+    plan_clock(other, -1);
+    run_plan();
+
+    // A write, then reads of the same spare row in the next clocks
+    for (int j = 0; j < 2; j++) begin
+      plan_clock(spare_rows[j], -1);
+      plan_clock(-1, spare_rows[j]);
+      plan_clock(-1, spare_rows[j]);
+      plan_clock(spare_rows[j], -1);
+      plan_clock(-1, spare_rows[j]);
+    end
+    run_plan();
+
+    // Writes to both spare rows in consecutive clocks, then reads of both back to back
+    plan_clock(spare_rows[0], -1);
+    plan_clock(spare_rows[1], -1);
+    plan_clock(-1, spare_rows[0]);
+    plan_clock(-1, spare_rows[1]);
+    plan_clock(spare_rows[1], -1);
+    plan_clock(spare_rows[0], -1);
+    plan_clock(-1, spare_rows[1]);
+    plan_clock(-1, spare_rows[0]);
+    plan_clock(spare_rows[0], -1);
+    plan_clock(other, -1);
+    plan_clock(spare_rows[1], -1);
+    plan_clock(-1, spare_rows[0]);
+    plan_clock(-1, other);
+    plan_clock(-1, spare_rows[1]);
+    run_plan();
+
+    // A 1R1W array also reads and writes in one clock, and the read returns the old data
+    if (TWO_PORT) begin
+      plan_clock(spare_rows[0], spare_rows[0]);
+      plan_clock(spare_rows[1], spare_rows[0]);
+      plan_clock(spare_rows[0], spare_rows[1]);
+      plan_clock(spare_rows[1], spare_rows[1]);
+      plan_clock(-1, spare_rows[0]);
+      plan_clock(-1, spare_rows[1]);
+      run_plan();
+    end
+
+    // Random traffic over the two spare-mapped rows and one main row
+    for (int k = 0; k < 200; k++) begin
+      write_row = random.chance(60) ? (random.chance(80) ? spare_rows[random.range(0, 1)] : other) :
+          -1;
+      read_row = random.chance(60) ? (random.chance(80) ? spare_rows[random.range(0, 1)] : other) :
+          -1;
+      if (!TWO_PORT && write_row >= 0) read_row = -1;
+      plan_clock(write_row, read_row);
+    end
+    run_plan();
+    end_test();
+  endtask
+
   // MARCH TESTS
   task automatic test_march_budget(bit raw, bit diagnosis);
     begin_test($sformatf(
@@ -1656,6 +1790,7 @@ module slice_harness
     test_isolation();
     test_functional_reset(1'b0);
     test_functional_reset(1'b1);
+    test_functional_back_to_back();
     test_march_budget(1'b1, 1'b0);
     test_march_budget(1'b0, 1'b0);
     test_march_budget(1'b1, 1'b1);
