@@ -1,5 +1,6 @@
 // Driver of the redundancy analysis bench: random fault maps, an exhaustive reference solver and
 // the repair-rate figure.
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -307,46 +308,48 @@ struct Tally {
   int passed = 0;
 };
 
-// Runs one batch of four maps, one per slot, and checks each result
-bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps, Tally& tally,
-               bool late = false) {
+// Drives the streams from the clock after a clear, asks for the run run_delay clocks after the
+// last read and waits for the search. Junk reads, when given, come ahead of the clear, which is
+// asserted clear_delay clocks after the last of them, so the intake stages still hold them.
+bool drive_batch(Bench& bench, std::deque<Read>* streams, int run_delay,
+                 const std::deque<Read>* junk = nullptr, int clear_delay = 0) {
   Vtb_ra* top = bench.top;
-  std::deque<Read> streams[kSlots];
-  for (int s = 0; s < kSlots; s++) {
-    streams[s] = late ? make_late_stream(maps[s]) : make_stream(rng, maps[s]);
+  int junk_length = 0;
+  if (junk) {
+    for (int s = 0; s < kSlots; s++) junk_length = std::max(junk_length, static_cast<int>(junk[s].size()));
+  } else {
+    clear_delay = 0;
   }
-
-  top->clear = 0xF;
-  bench.tick();
+  for (int t = 0; t < junk_length + clear_delay; t++) {
+    for (int s = 0; s < kSlots; s++) {
+      bench.drive(s, t < static_cast<int>(junk[s].size()) ? &junk[s][t] : nullptr);
+    }
+    top->clear = (t + 1 == junk_length + clear_delay) ? 0xF : 0;
+    bench.tick();
+  }
+  if (!junk) {
+    top->clear = 0xF;
+    bench.tick();
+  }
   top->clear = 0;
 
   uint64_t start = bench.cycles;
-  bool left = true;
-  while (left) {
-    left = false;
-    bool last = true;
+  int length = 0;
+  for (int s = 0; s < kSlots; s++) length = std::max(length, static_cast<int>(streams[s].size()));
+  for (int t = 0; t < length + run_delay; t++) {
     for (int s = 0; s < kSlots; s++) {
       if (streams[s].empty()) {
         bench.drive(s, nullptr);
       } else {
         bench.drive(s, &streams[s].front());
         streams[s].pop_front();
-        left = true;
-        if (!streams[s].empty()) last = false;
       }
     }
-    // A late batch asks for the run in the clock of its last read, before the intakes hold it
-    if (late && left && last) top->run = 0xF;
+    top->run = (t == length - 1 + run_delay) ? 0xF : 0;
     bench.tick();
-    top->run = 0;
   }
+  top->run = 0;
   for (int s = 0; s < kSlots; s++) bench.drive(s, nullptr);
-  if (!late) {
-    for (int i = 0; i < 3; i++) bench.tick();
-    top->run = 0xF;
-    bench.tick();
-    top->run = 0;
-  }
   bench.tick();
   while (top->busy) {
     bench.tick();
@@ -356,7 +359,12 @@ bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps,
       return false;
     }
   }
+  return true;
+}
 
+// Checks each slot's result against the exhaustive solver
+void check_batch(Bench& bench, const std::vector<Map>& maps, Tally& tally) {
+  Vtb_ra* top = bench.top;
   const uint32_t* repair_words = top->repair.data();
   for (int s = 0; s < kSlots; s++) {
     const Map& map = maps[s];
@@ -433,7 +441,47 @@ bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps,
       }
     }
   }
+}
+
+// Runs one batch of four maps, one per slot, and checks each result. A late batch asks for the
+// run in the clock of its last read, before the intakes hold it, and a plain one three clocks
+// after the streams have ended.
+bool run_batch(Bench& bench, std::mt19937_64& rng, const std::vector<Map>& maps, Tally& tally,
+               bool late = false) {
+  std::deque<Read> streams[kSlots];
+  for (int s = 0; s < kSlots; s++) {
+    streams[s] = late ? make_late_stream(maps[s]) : make_stream(rng, maps[s]);
+  }
+  if (!drive_batch(bench, streams, late ? 0 : 4)) return false;
+  check_batch(bench, maps, tally);
   return true;
+}
+
+// DIRECTED STREAMS
+// One read per failing main cell, in row order, so the cells of one row come on consecutive reads
+std::deque<Read> make_cell_stream(const Map& map) {
+  std::deque<Read> stream;
+  for (const Cell& cell : map.cells) {
+    if (cell.spare_row) continue;
+    Read read;
+    read.row = cell.row;
+    read.spare_valid = cell.row < 2;
+    read.main_bits.push_back(cell.col);
+    stream.push_back(read);
+  }
+  return stream;
+}
+
+// Reads of whole failing rows, each a must-repair row on its own
+std::deque<Read> make_junk_stream(int width, int first_row) {
+  std::deque<Read> stream;
+  for (int i = 0; i < 3; i++) {
+    Read read;
+    read.row = first_row + i;
+    for (int c = 0; c < width + 2; c++) read.main_bits.push_back(c);
+    stream.push_back(read);
+  }
+  return stream;
 }
 
 }  // namespace
@@ -512,8 +560,41 @@ int main(int argc, char** argv) {
     alive = run_batch(bench, rng, maps, late, true);
   }
 
-  passed_checks = target.passed + open.passed + late.passed;
-  failed_checks = target.wrong + open.wrong + late.wrong + (alive ? 0 : 1);
+  // Cells of one row on consecutive reads (a must-repair row), or of one column on consecutive
+  // rows (a must-repair column), with the run in the clock of the last read or right behind it.
+  // The second half first streams whole failing rows and clears them from the intake stages.
+  Tally directed;
+  for (int i = 0; alive && i < 8; i++) {
+    std::vector<Map> maps(kSlots);
+    std::deque<Read> streams[kSlots];
+    std::deque<Read> junk[kSlots];
+    for (int s = 0; s < kSlots; s++) {
+      Map& map = maps[s];
+      int w = width[s];
+      int row = 4 + i;
+      int col = (3 * i) % w;
+      map.width = w;
+      map.depth = depth[s];
+      if (i % 2 == 0) {
+        map.cells.insert({false, row, col});
+        map.cells.insert({false, row, (col + 1) % w});
+        map.cells.insert({false, row, (col + 5) % w});
+        map.cells.insert({false, row + 9, (col + 2) % w});
+        streams[s] = make_cell_stream(map);
+      } else {
+        for (int k = 0; k < 3 + i % 4 / 2; k++) map.cells.insert({false, row + k, col});
+        map.cells.insert({false, row + 10, (col + 4) % w});
+        streams[s] = make_late_stream(map);
+      }
+      junk[s] = make_junk_stream(w, 40);
+    }
+    int run_delay = (i / 2) % 2;
+    alive = drive_batch(bench, streams, run_delay, i >= 4 ? junk : nullptr, 1 + i % 2);
+    if (alive) check_batch(bench, maps, directed);
+  }
+
+  passed_checks = target.passed + open.passed + late.passed + directed.passed;
+  failed_checks = target.wrong + open.wrong + late.wrong + directed.wrong + (alive ? 0 : 1);
 
   double rate = target.repairable ? static_cast<double>(target.rtl_good) / target.repairable : 0.0;
   printf("repairable maps %d (from %d drawn), fault-free maps %d, reported unrepairable %d\n",
@@ -522,6 +603,7 @@ int main(int argc, char** argv) {
   printf("open maps %d: exhaustive solver repairable %d, search repaired %d, missed %d\n", open.maps,
          open.repairable, open.rtl_repaired, open.rtl_missed);
   printf("late-fail maps %d: search repaired %d\n", late.maps, late.rtl_repaired);
+  printf("directed maps %d: search repaired %d\n", directed.maps, directed.rtl_repaired);
   printf("cycles %llu\n", static_cast<unsigned long long>(bench.cycles));
 
   if (late.rtl_good == late.maps) {
@@ -529,6 +611,13 @@ int main(int argc, char** argv) {
   } else {
     failed_checks++;
     printf("FAIL late-fail maps not all repaired with the fewest spares\n");
+  }
+
+  if (directed.rtl_good == directed.maps) {
+    passed_checks++;
+  } else {
+    failed_checks++;
+    printf("FAIL directed maps not all repaired with the fewest spares\n");
   }
 
   if (rate >= 0.99) {
