@@ -154,10 +154,13 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from ``make synth-large`` and ``make synth-small`` with two threads on the
-current RTL, with the macro mapping in the RAM wrappers. Slacks are in ps, from the unit table. The
-redundancy analysis has no instance name of its own in the table, so its endpoints are counted as
-glue.
+The figures below come from two runs of ``make synth-large`` and one of ``make synth-small``, with
+three threads and the macro mapping in the RAM wrappers. The second large run and the small run are of
+the current RTL. The first large run was made before the merge table's change described below, so the
+merge table's large figure comes from the second run alone. For every other unit the large columns
+give the worse of the two runs, and the column "large run" names it. Slacks are in ps, from the unit
+table. The redundancy analysis has no instance name of its own in the table, so its endpoints are
+counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -165,82 +168,98 @@ glue.
    * - unit
      - large slack
      - large failing / endpoints
+     - large run
      - small slack
      - small failing / endpoints
    * - framer
-     - -29.1
-     - 7 / 5,711
-     - 6.6
-     - 0 / 5,711
+     - -83.9
+     - 21 / 5,711
+     - second
+     - -12.8
+     - 2 / 5,711
    * - inject
-     - 482.3
+     - 440.9
      - 0 / 264
-     - 803.1
+     - first
+     - 862.5
      - 0 / 264
    * - merge
-     - 252.8
-     - 0 / 1,513
-     - 286.1
-     - 0 / 1,511
+     - 84.8
+     - 0 / 1,538
+     - second
+     - 171.9
+     - 0 / 1,536
    * - egress
-     - 240.0
+     - 149.3
      - 0 / 8,512
-     - 65.5
+     - first
+     - 164.9
      - 0 / 8,512
    * - root_ctrl
-     - 591.9
+     - 430.7
      - 0 / 816
-     - 689.6
+     - second
+     - 757.1
      - 0 / 706
    * - power_sched
-     - 475.1
+     - 490.9
      - 0 / 2,782
-     - 916.2
+     - second
+     - 918.5
      - 0 / 360
    * - repair_ctrl
-     - 187.6
+     - 108.2
      - 0 / 4,229
-     - 210.7
+     - second
+     - 308.3
      - 0 / 2,089
    * - tap
-     - 2,065.2
+     - 2,057.4
      - 0 / 171
-     - 2,082.0
+     - second
+     - 2,085.9
      - 0 / 171
    * - tap_bridge
-     - 1,018.7
+     - 1,002.0
      - 0 / 758
-     - 930.3
+     - second
+     - 1,116.9
      - 0 / 758
    * - ring_router
-     - 228.3
+     - 84.0
      - 0 / 31,083
-     - 208.1
+     - first
+     - 147.0
      - 0 / 7,623
    * - node_ctrl
-     - 495.7
+     - 414.3
      - 0 / 53,087
-     - 731.2
-     - 0 / 13,256
+     - first
+     - 716.4
+     - 0 / 13,259
    * - fail_capture
-     - 132.0
+     - 277.5
      - 0 / 70,912
-     - 561.6
+     - second
+     - 646.3
      - 0 / 11,452
    * - march_seq
-     - 206.7
+     - 132.3
      - 0 / 14,224
-     - 618.3
+     - second
+     - 623.9
      - 0 / 3,524
    * - mem_wrap
-     - -43.2
-     - 316 / 93,648
-     - 678.9
-     - 0 / 37,712
+     - 527.5
+     - 0 / 93,712
+     - first
+     - 652.4
+     - 0 / 37,744
    * - glue
-     - 0.1
+     - 44.8
      - 0 / 62,351
-     - 242.3
+     - second
+     - 282.3
      - 0 / 26,338
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
@@ -249,40 +268,49 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
    :header-rows: 1
 
    * - figure
-     - large
+     - large, first run
+     - large, second run
      - small
    * - cells, registers and macros included
-     - 1,417,396
-     - 495,695
+     - 1,413,571
+     - 1,413,146
+     - 495,221
    * - registers
-     - 317,111
-     - 119,037
+     - 317,175
+     - 317,200
+     - 119,097
    * - macros
+     - 208
      - 208
      - 8
    * - area (um²)
-     - 650,207
-     - 97,387
+     - 649,836
+     - 649,798
+     - 97,349
    * - of which macros (um²)
-     - 434,797
+     - 449,474
+     - 449,474
      - 26,831
    * - worst slack, unit table (ps)
-     - -43.2
-     - 6.6
+     - -29.5
+     - -83.9
+     - -12.8
    * - total negative slack, unit table (ps)
-     - -12,771.5
-     - 0.0
+     - -146.0
+     - -829.6
+     - -14.1
    * - worst slack, layout estimate (ps)
-     - 64
-     - 7
+     - 3
+     - 54
+     - 0
 
-The small build meets setup in the unit table and the large build misses it in two units. The
-memory wrapper misses by 43.2 ps at 316 endpoints, on paths from the functional write inputs to the
-flops of the spare rows, and the TAP framer by 29.1 ps at 7 endpoints, from the inbound FIFO's read
-pointer to its CRC. Neither unit's path changed in the RTL since the last run, in which the wrapper
-had 138.0 ps and the framer 36.5 ps, though the FIFO's read side gained its clear logic. Synthesis's
-layout estimate meets the clock in both builds. The worst path of each unit is listed below for the
-large build.
+Both builds miss setup in the unit table in the framer alone. The large build misses by 83.9 ps at 21
+endpoints in the second run and by 29.5 ps at 10 in the first, on paths from the parallel framer's
+header register and from the TAP inbound FIFO's read pointer to the CRC. The small build misses by 12.8
+ps at 2 endpoints, from the parallel framer's header register to its CRC. The memory wrapper, which
+missed by 43.2 ps before, has 527.5 ps. Synthesis's layout estimate meets the clock in both builds,
+with no margin left in the small one. The worst path of each unit is listed below for the large build,
+from the run named in the first table.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -293,99 +321,112 @@ large build.
      - start
      - end
    * - framer
-     - -29.1
-     - 20
-     - ``tap_bridge.inbound_fifo.read_pointer[0]``
-     - ``tap_framer.crc[25]``
-   * - inject
-     - 482.3
-     - 21
-     - ``inject.a_flit[12]``
-     - ``inject.lock_port``
-   * - merge
-     - 252.8
-     - 26
-     - ``tap_framer.error_phase``
-     - ``merge.out_flit[29]``
-   * - egress
-     - 240.0
-     - 21
-     - ``tap_framer.error_phase``
-     - ``egress.g_port[1].buffer.storage[26][3]``
-   * - root_ctrl
-     - 591.9
-     - 25
-     - ``tap_framer.error_phase``
-     - ``root_ctrl.out_flit[30]``
-   * - power_sched
-     - 475.1
-     - 13
-     - ``root_ctrl.rank_write_index[3]``
-     - ``power_sched.g_beats[3].g_pair[39].lower_first``
-   * - repair_ctrl
-     - 187.6
-     - 21
-     - ``repair_ctrl.array_index[0]``
-     - ``repair_ctrl.signature[72]``
-   * - tap
-     - 2,065.2
-     - 5
-     - ``tap_bridge.outbound_fifo.storage[7][29]``
-     - ``tap.dr_shift[31]``
-   * - tap_bridge
-     - 1,018.7
+     - -83.9
      - 14
-     - ``core_reset.chain[1]``
-     - ``tap_bridge.outbound_fifo.storage[2][0]``
-   * - ring_router
-     - 228.3
-     - 22
-     - ``g_node[5].node.router.cmd_buffer.forward_index[3]``
-     - ``g_node[5].node.router.forward_tails[4]``
-   * - node_ctrl
-     - 495.7
-     - 32
-     - ``g_node[12].node.ctrl.request_slots[0]``
-     - ``g_node[12].node.ctrl.verdict_length[6]``
-   * - fail_capture
-     - 132.0
+     - ``parallel_framer.header_word``
+     - ``parallel_framer.crc[30]``
+   * - inject
+     - 440.9
      - 18
-     - ``g_node[4].node.g_slice[1].wrapper.compare.cmp.valid``
-     - ``g_node[4].node.fail_capture.g_slot[1].slot.feedback.free_slots[3]``
-   * - march_seq
-     - 206.7
-     - 22
-     - ``g_node[6].node.g_slice[2].sequencer.step[0]``
-     - ``g_node[6].node.g_slice[2].sequencer.next_word[10]``
-   * - mem_wrap
-     - -43.2
-     - 10
-     - ``func_write[22]``
-     - ``g_node[5].node.g_slice[2].wrapper.g_single_port.spare_ram.g_flops.memory[0][0]``
-   * - glue
-     - 0.1
+     - ``inject.a_flit[11]``
+     - ``inject.class_capture``
+   * - merge
+     - 84.8
+     - 24
+     - ``tap_framer.error_phase``
+     - ``merge.out_flit[11]``
+   * - egress
+     - 149.3
+     - 19
+     - ``egress.g_port[0].crc[0]``
+     - ``egress.g_port[0].buffer.storage[0][18]``
+   * - root_ctrl
+     - 430.7
      - 23
-     - ``g_node[2].node.g_ra[2].intake.stage_row[0]``
-     - ``g_node[2].node.g_ra[2].intake.summary[275]``
+     - ``tap_framer.error_phase``
+     - ``root_ctrl.out_flit[4]``
+   * - power_sched
+     - 490.9
+     - 12
+     - ``root_ctrl.rank_write_index[2]``
+     - ``power_sched.g_beats[17].g_pair[56].lower_first``
+   * - repair_ctrl
+     - 108.2
+     - 20
+     - ``repair_ctrl.word_index[1]``
+     - ``repair_ctrl.word_index[5]``
+   * - tap
+     - 2,057.4
+     - 4
+     - ``tap_bridge.outbound_fifo.storage[5][26]``
+     - ``tap.dr_shift[28]``
+   * - tap_bridge
+     - 1,002.0
+     - 13
+     - ``core_reset.chain[1]``
+     - ``tap_bridge.outbound_fifo.storage[0][0]``
+   * - ring_router
+     - 84.0
+     - 26
+     - ``g_node[5].node.router.cmd_buffer.forward_index[4]``
+     - ``g_node[5].node.router.cmd_buffer.forward_lead[5]``
+   * - node_ctrl
+     - 414.3
+     - 11
+     - ``g_node[12].node.ra_search.state[0]``
+     - ``g_node[12].node.ctrl.payload[800]``
+   * - fail_capture
+     - 277.5
+     - 14
+     - ``g_node[14].node.g_slice[0].wrapper.compare.cmp.main_fail``
+     - ``g_node[14].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
+   * - march_seq
+     - 132.3
+     - 21
+     - ``g_node[6].node.g_slice[2].sequencer.step[0]``
+     - ``g_node[6].node.g_slice[2].sequencer.pause_left[22]``
+   * - mem_wrap
+     - 527.5
+     - 12
+     - ``g_node[3].node.g_slice[0].wrapper.request_valid``
+     - ``g_node[3].node.g_slice[0].wrapper.g_two_port.spare_ram.g_flops.memory[0][1]``
+   * - glue
+     - 44.8
+     - 21
+     - ``g_node[9].node.g_ra[1].intake.stage_row[0]``
+     - ``g_node[9].node.g_ra[1].intake.summary[243]``
 
-Four paths missed the clock in earlier runs and were fixed in the RTL. The redundancy intake of the
-144-bit array decoded its 146-bit syndrome in one clock (-201.2 ps) and now takes two. The power
-scheduler picked through a tree of rank comparisons behind the fit check (-20.8 ps) and now compares
-every pair of ranks a clock ahead. The merge table added a part's count as one 32-bit ripple chain
-behind the part index (-142.8 ps) and now adds it in two halves a clock ahead of the commit. The fail
-FIFO decoded its write enables from the compare's fail flag over nets of fan-out up to 139 (-188.4 ps)
-and now writes from a registered stage.
+Six paths missed the clock in earlier runs and were fixed in the RTL.
+
+- The redundancy intake of the 144-bit array decoded its 146-bit syndrome in one clock (-201.2 ps) and
+  now takes two, ahead of the one-clock update of the summary.
+- The power scheduler picked through a tree of rank comparisons behind the fit check (-20.8 ps) and now
+  compares every pair of ranks a clock ahead.
+- The merge table added a part's count as one 32-bit ripple chain behind the part index (-142.8 ps)
+  and now adds it in two halves a clock ahead of the commit.
+- The merge table also decoded a part's take, completion and new fields from the table at the commit,
+  which missed by about 300 ps in one run. They are now formed when the part's command word is taken,
+  and the commit only writes them.
+- The fail FIFO decoded its write enables from the compare's fail flag over nets of fan-out up to 139
+  (-188.4 ps) and now writes from a registered stage.
+- The memory wrapper wrote the spare-row RAM of the 4,096 x 146 array from the functional write inputs
+  through the spare-row CAM in one clock (-43.2 ps at 316 endpoints, depth 10). On latency-2 arrays
+  the spare-row RAM now runs a clock behind the main RAM from registered CAM decisions, and its read
+  data takes the place of the output register, so the read latency is unchanged.
 
 A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
-unbuffered, or through adders and XOR trees that one run maps into slow chains. The framer moved from
--70.7 to +36.5 ps between the last two large runs with no change of its own. A slack within about
-300 ps of zero is therefore not settled by one run. The memory wrapper moved from +138.0 to -43.2 ps
-between the last two large runs with no change of its own.
+unbuffered, or through adders and XOR trees that one run maps into slow chains. Between the two large
+runs above only the merge table changed, and the framer moved from -29.5 to -83.9 ps, the march
+sequencer from 346.3 to 132.3 ps and the redundancy intake (glue) from 123.2 to 44.8 ps. A slack
+within about 300 ps of zero is therefore not settled by one run. In the large build this holds for the
+redundancy intake's update of the summary (44.8 ps), the ring router (84.0 ps), the merge table's
+output register (84.8 ps), the repair controller (108.2 ps), the march sequencer (132.3 ps) and the
+egress (149.3 ps).
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,325 nets
-over the library's slew limit and 242 over its capacitance limit in the large build (2,666 and 82 in the
-small build), all of them left to layout's buffering.
+Depth counts the cells after the launching register. The netlist before layout also has 8,056 nets
+over the library's slew limit and 242 over its capacitance limit in the second large run (8,393 and
+236 in the first, 2,857 and 47 in the small build), all of them left to layout's buffering.
 
 Not yet run
 -----------
