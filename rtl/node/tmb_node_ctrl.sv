@@ -14,12 +14,12 @@ module tmb_node_ctrl
     output logic                scan_hold,
 
     // SCAN UNIT
-    output logic                       scan_config_write,
-    output logic [               15:0] scan_chain_length,
-    output logic [                3:0] scan_capture_count,
-    output logic                       scan_compare,
-    output logic [CHAINS_PER_NODE-1:0] scan_compare_mask,
-    input  word_t [               3:0] scan_report,
+    output logic                        scan_config_write,
+    output logic  [               15:0] scan_chain_length,
+    output logic  [                3:0] scan_capture_count,
+    output logic                        scan_compare,
+    output logic  [CHAINS_PER_NODE-1:0] scan_compare_mask,
+    input  word_t [                3:0] scan_report,
 
     // POWER SIDEBAND
     input  logic [WEIGHT_BITS-1:0] budget,
@@ -27,7 +27,7 @@ module tmb_node_ctrl
     output logic [      SLOTS-1:0] power_request,
 
     // ARRAY SLICES
-    tmb_seq_ctrl_if.ctrl  seq_ctrl [SLOTS],
+    tmb_seq_ctrl_if.ctrl seq_ctrl[SLOTS],
     tmb_wrap_ctrl_if.ctrl wrap_ctrl[SLOTS],
     tmb_fail_ctrl_if.ctrl fail_ctrl,
     input logic [SLOTS-1:0] last_issue,  // the last operation of the run issues
@@ -686,7 +686,11 @@ module tmb_node_ctrl
           unique case (payload_index)
             6'd0: begin
               payload_word = {
-                22'd0, ra_cols_used[verdict_slot], 2'd0, ra_rows_used[verdict_slot], 2'd0,
+                22'd0,
+                ra_cols_used[verdict_slot],
+                2'd0,
+                ra_rows_used[verdict_slot],
+                2'd0,
                 ra_result[verdict_slot]
               };
             end

@@ -134,7 +134,8 @@ module tmb_power_sched
       phase <= !phase;
       if (!phase) begin
         for (int s = 0; s < SLOTS; s++) begin
-          slot_fits[s] <= (committed + SUM_BITS'(slot_weight(SLOT_BITS'(unsigned'(s)))) <= SUM_BITS'(budget));
+          slot_fits[s] <=
+              (committed + SUM_BITS'(slot_weight(SLOT_BITS'(unsigned'(s)))) <= SUM_BITS'(budget));
         end
         grant_pulse  <= '0;
         grant_weight <= '0;

@@ -54,8 +54,13 @@ module tmb_power_sched_checker
   else $error("tmb_power_sched: weight in use %0d above budget %0d", used, budget);
 
   assert property (@(posedge clk) disable iff (rst) int'(used) + grant_in_flight <= int'(budget))
-  else $error("tmb_power_sched: weight in use %0d and grant in flight %0d above budget %0d",
-              used, grant_in_flight, budget);
+  else
+    $error(
+        "tmb_power_sched: weight in use %0d and grant in flight %0d above budget %0d",
+        used,
+        grant_in_flight,
+        budget
+    );
 
   assert property (@(posedge clk) disable iff (rst) int'(used) == expected_used)
   else $error("tmb_power_sched: weight in use %0d, holders add up to %0d", used, expected_used);
