@@ -29,12 +29,24 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA_large :=
 COVERAGE_DATA_small :=
 
-.PHONY: all lint test elab model coverage coverage-report formal mutants synth pnr clean test-top-small
+.PHONY: all lint lint-format test elab model coverage coverage-report formal mutants synth pnr clean test-top-small
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+# Every RTL file must be formatted as the formatter writes it
+VERIBLE_FORMAT ?= verible-verilog-format
+RTL_FILES := $(sort $(wildcard rtl/*/*.sv rtl/*/*/*.sv))
+
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+lint-format:
+	@failed=0; \
+	for file in $(RTL_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file"; failed=$$((failed + 1)); }; \
+	done; \
+	echo "format: $$failed of $(words $(RTL_FILES)) RTL files differ"; \
+	test $$failed -eq 0
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall lint/waivers.vlt -f rtl/tmb_$*.f -f rtl/sva/sva.f --top-module tmb_top
