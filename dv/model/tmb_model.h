@@ -96,6 +96,7 @@ struct ScanNodeModel {
   uint64_t shifts = 0;
   uint64_t captures = 0;
   std::vector<uint64_t> capture_points;  // shifts before each capture pulse
+  std::vector<size_t> strobe_starts;     // index of each strobe's first pulse in capture_points
   // Every report since SCAN_CONFIG, each with the shift count from which it held
   std::vector<std::pair<uint64_t, std::vector<uint32_t>>> report_history;
 

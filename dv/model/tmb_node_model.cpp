@@ -68,6 +68,7 @@ void ScanNodeModel::shift(uint32_t slice, int expected) {
 }
 
 void ScanNodeModel::capture(int node, const ChainCapture& function) {
+  strobe_starts.push_back(capture_points.size());
   for (int pulse = 0; pulse < capture_count; pulse++) {
     for (size_t chain = 0; chain < chains.size(); chain++) {
       if (function) function(node, static_cast<int>(chain), chains[chain]);

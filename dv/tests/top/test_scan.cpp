@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <map>
 
@@ -17,11 +18,13 @@ class ScanBench {
     rebase();
     shifts_before_.assign(nodes(), 0);
     shifts_now_.assign(nodes(), 0);
+    arrival_cycles_.assign(bridge.arrivals(kParallel).size(), 0);
     harness.every_cycle([this] {
       const uint64_t sent = harness.port_in().words_sent();
       for (auto& [target, cycle] : marks_) {
         if (!cycle && sent >= target) cycle = harness.cycle();
       }
+      arrival_cycles_.resize(bridge.arrivals(kParallel).size(), harness.cycle());
       shifts_before_ = shifts_now_;
       for (int node = 0; node < nodes(); node++) shifts_now_[node] = chains.shifts(node);
     });
@@ -111,6 +114,19 @@ class ScanBench {
   void mark(uint64_t target) { marks_.emplace(target, 0); }
   uint64_t marked(uint64_t target) const { return marks_.count(target) ? marks_.at(target) : 0; }
 
+  // Cycle at which the answer to a parallel-port request arrived, looking only at answers that
+  // arrived after the first given ones; zero before it has arrived
+  size_t arrivals() const { return bridge.arrivals(kParallel).size(); }
+  uint64_t answered_at(const Packet& request, size_t after) const {
+    const auto& list = bridge.arrivals(kParallel);
+    for (size_t index = after; index < list.size() && index < arrival_cycles_.size(); index++) {
+      if ((list[index].first & 0x7Fu) == (request.opcode() & 0x7Fu) && list[index].second == request.seq()) {
+        return arrival_cycles_[index];
+      }
+    }
+    return 0;
+  }
+
   // Expected vectors of an unload in compare mode: what the model's chains will give out, with
   // every flip_every-th vector of each node disturbed in one chain of the compare mask
   std::vector<uint32_t> compare_unload(uint32_t mask, int length, int flip_every, uint32_t compare_mask) {
@@ -192,19 +208,36 @@ class ScanBench {
     return good && check_same_clock(where);
   }
 
-  // Every node gives the pulses of a strobe on the same clock edge
+  // Every node gives the pulses of each strobe on the same clock edges, whatever its pulse count
   bool check_same_clock(const std::string& where) {
+    auto pulses = [this](int node, size_t strobe) {
+      const std::vector<size_t>& starts = model(node).strobe_starts;
+      const size_t end = strobe + 1 < starts.size() ? starts[strobe + 1] : model(node).capture_points.size();
+      return end - starts[strobe];
+    };
+    const std::vector<size_t>& reference = model(0).strobe_starts;
+    const std::vector<uint64_t>& first = chains.capture_times(0);
     for (int node = 1; node < nodes(); node++) {
-      if (model(node).capture_count != model(0).capture_count) continue;
-      const std::vector<uint64_t>& first = chains.capture_times(0);
+      const std::vector<size_t>& starts = model(node).strobe_starts;
+      if (starts.size() != reference.size()) {
+        return harness.check(false, where + ": the model has " + std::to_string(starts.size()) + " strobes at node " +
+                                        std::to_string(node) + " and " + std::to_string(reference.size()) +
+                                        " at node 0");
+      }
       const std::vector<uint64_t>& times = chains.capture_times(node);
-      const size_t count = std::min(first.size() - capture_base_[0], times.size() - capture_base_[node]);
-      for (size_t pulse = 0; pulse < count; pulse++) {
-        if (times[capture_base_[node] + pulse] != first[capture_base_[0] + pulse]) {
-          return harness.check(false, where + ": capture pulse " + std::to_string(pulse) + " of node " +
-                                          std::to_string(node) + " is " +
-                                          std::to_string(times[capture_base_[node] + pulse]) + " ps, node 0's " +
-                                          std::to_string(first[capture_base_[0] + pulse]) + " ps");
+      for (size_t strobe = 0; strobe < starts.size(); strobe++) {
+        const size_t count = std::min(pulses(0, strobe), pulses(node, strobe));
+        for (size_t pulse = 0; pulse < count; pulse++) {
+          const size_t here = capture_base_[node] + starts[strobe] + pulse;
+          const size_t there = capture_base_[0] + reference[strobe] + pulse;
+          // A missing pulse is reported by the count check
+          if (here >= times.size() || there >= first.size()) break;
+          if (times[here] != first[there]) {
+            return harness.check(false, where + ": pulse " + std::to_string(pulse) + " of strobe " +
+                                            std::to_string(strobe) + " is at " + std::to_string(times[here]) +
+                                            " ps on node " + std::to_string(node) + " and at " +
+                                            std::to_string(first[there]) + " ps on node 0");
+          }
         }
       }
     }
@@ -232,6 +265,7 @@ class ScanBench {
   std::vector<uint64_t> shifts_before_;  // chain shifts seen after the previous clock
   std::vector<uint64_t> shifts_now_;
   std::map<uint64_t, uint64_t> marks_;
+  std::vector<uint64_t> arrival_cycles_;
 };
 
 uint32_t random_mask(Harness& harness, uint32_t all) {
@@ -515,6 +549,83 @@ TMB_TEST(scan_overlap, 8000000) {
     bench.check_delivered("unload, round " + std::to_string(round));
     bench.read_all();
   }
+
+  // TWO CAPTURES WAITING WITH A BAD PACKET BETWEEN THEM
+  // The last packet ahead of the first capture is a full one, which shifts only after its tail, so
+  // the first strobe comes at least that shift time after its last word. The short idle limit cuts a
+  // packet off well within that time.
+  ModelBridge& bridge = session.bridge;
+  const uint32_t limit = 16;
+  session.ok(to_root(), TMB_OP_SET_IDLE,
+             {limit | TMB_IDLE_SCAN_ENABLE, TMB_IDLE_LIMIT_RESET | TMB_IDLE_SCAN_ENABLE});
+  const bool large = bench.vector_words() > 1;
+  const int stimulus = TMB_MAX_SCAN_PAYLOAD / bench.vector_words();
+  const int chain = large ? 6 : 32;
+  for (int round = 0; round < 4; round++) {
+    const bool compare = round >= 2;
+    const bool cut = round % 2 == 1;
+    const int pulses = static_cast<int>(harness.random_range(1, 3));
+    const uint32_t compare_mask = compare ? static_cast<uint32_t>(harness.random_range(1, 255)) : 0xFFu;
+    // Where the second pattern's load goes: 0 behind the second capture, 1 ahead of the bad packet,
+    // 2 behind it. In the small build a second packet behind a capture waits for the shift of the
+    // first pattern, so there the bad packet goes alone between the captures.
+    const int place = large ? round % 3 : 0;
+    const std::string name = std::string(cut ? "cut-off" : "bad-CRC") + " packet between two waiting captures, " +
+                             (compare ? "compare" : "MISR") + " unload, load " + std::to_string(place);
+    auto second_load = [&] {
+      const std::vector<uint32_t> words =
+          compare ? bench.compare_unload(all, chain, 3, compare_mask) : bench.random_vectors(chain);
+      bench.load(to_nodes(all), words, TMB_MAX_SCAN_PAYLOAD, false, compare);
+    };
+
+    bench.setup(all, chain, pulses, compare, compare_mask);
+    bench.load(to_nodes(all), bench.random_vectors(stimulus), TMB_MAX_SCAN_PAYLOAD, false, compare);
+    const size_t strobes = bench.chains.capture_cycles(0).size();
+    bench.capture_posted();
+    if (place == 1) second_load();
+
+    std::vector<uint32_t> bad = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, bench.random_vectors(4)).frame();
+    if (cut) {
+      bad.resize(3 + bench.vector_words());
+    } else {
+      bad.back() ^= 0x00000100u;
+    }
+    bridge.send_words(bad);
+    if (cut) {
+      harness.require(harness.wait_until([&] { return harness.port_in().idle(); }, 20000),
+                      name + ": the port did not take the cut packet");
+      bridge.idle(kParallel, 2 * limit);
+      harness.step(2 * limit);
+    }
+    bridge.follow_framer(kParallel);
+
+    if (place == 2) second_load();
+    bench.capture_posted();
+    const uint64_t capture_end = bench.queued_end();
+    bench.mark(capture_end);
+    if (place == 0) second_load();
+    bench.load(to_nodes(all), compare ? bench.compare_unload(all, chain, 2, compare_mask) : bench.random_vectors(chain),
+               TMB_MAX_SCAN_PAYLOAD, false, compare);
+    harness.require(bridge.settle(kParallel, 400000), name + ": answers missing");
+    bench.check_delivered(name);
+    bench.read_all();
+
+    const std::vector<uint64_t>& cycles = bench.chains.capture_cycles(0);
+    if (harness.check(cycles.size() > strobes, name + ": no capture pulse on node 0")) {
+      const uint64_t entered = bench.marked(capture_end);
+      harness.note(name + ": second capture in by cycle " + std::to_string(entered) + ", first strobe at cycle " +
+                   std::to_string(cycles[strobes]));
+      harness.check(entered != 0 && entered < cycles[strobes],
+                    name + ": the second SCAN_CAPTURE entered the port at cycle " + std::to_string(entered) +
+                        " and the first strobe came at cycle " + std::to_string(cycles[strobes]) +
+                        ", so the two captures never waited together");
+    }
+    uint32_t signature = 0;
+    for (int node = 0; node < bench.nodes(); node++) {
+      signature |= compare ? bench.model(node).fail_count : bench.model(node).misr;
+    }
+    harness.check(signature != 0, name + ": the unload shows nothing in the model, so the check is empty");
+  }
   session.finish();
 }
 
@@ -651,32 +762,67 @@ TMB_TEST(scan_read_before_data, 1000000) {
 
 namespace {
 
-// Ring commands that keep every node controller busy: ECHOs queued at one node, a READ_STATUS of
-// every node, a READ_FAIL of a running diagnosis array and a multicast NOP
-void busy_commands(ScanBench& bench, int busy, int echoes, int fail_array, std::vector<Packet>& posted) {
+// Requests whose answers pace a test that keeps many posted
+class Posted {
+ public:
+  explicit Posted(ModelBridge& bridge_in) : bridge(bridge_in) {}
+  ModelBridge& bridge;
+  std::vector<Packet> list;
+
+  Packet send(const Packet& request, int port = kParallel) {
+    bridge.send(request, port);
+    list.push_back(request);
+    return request;
+  }
+
+  // Takes the answers of the first count requests, so that none is left for a later request that
+  // reuses its sequence number
+  void collect(size_t count) {
+    count = std::min(count, list.size());
+    for (size_t index = 0; index < count; index++) bridge.wait(list[index], 2000000);
+    list.erase(list.begin(), list.begin() + static_cast<long>(count));
+  }
+};
+
+// Ring commands that keep every node controller busy for a few hundred clocks: ECHOs to every node
+// and long ones to one, a READ_STATUS of that node and the last, a READ_FAIL of a running diagnosis
+// array and a multicast NOP, then four redundancy analyses of slots 0 and 1 on every node, 41 clocks
+// per array each. SCAN_READs of some nodes come last, so that scan data behind them waits at those
+// nodes. The parallel port's egress reserves 8 words for each SCAN_READ and holds 128, so at most 8
+// nodes are read at a time, from the far end of the ring back to node 0. Returns the SCAN_READs.
+std::vector<Packet> busy_commands(ScanBench& bench, Posted& posted, int busy, int echoes, int fail_array,
+                                  int first_read) {
   Harness& harness = bench.harness;
   ModelBridge& bridge = bench.bridge;
-  auto post = [&](const Packet& request) {
-    bridge.send(request);
-    posted.push_back(request);
-  };
-  for (int index = 0; index < echoes; index++) {
-    std::vector<uint32_t> payload(32);
+  const int nodes = bench.nodes();
+  auto echo = [&](int node, size_t words) {
+    std::vector<uint32_t> payload(words);
     for (uint32_t& word : payload) word = static_cast<uint32_t>(harness.random()());
-    post(bridge.request(to_node(busy), TMB_OP_ECHO, payload));
-  }
-  for (int node = 0; node < bench.nodes(); node++) post(bridge.request(to_node(node), TMB_OP_READ_STATUS));
-  post(bridge.request(to_node(fail_array / 4, 1u << (fail_array % 4)), TMB_OP_READ_FAIL, {0}));
-  post(bridge.request(to_nodes(bench.session.all_nodes()), TMB_OP_NOP));
+    posted.send(bridge.request(to_node(node), TMB_OP_ECHO, payload));
+  };
+  for (int index = 0; index < echoes; index++) echo(busy, TMB_MAX_CMD_PAYLOAD);
+  for (int node = 0; node < nodes; node++) echo(node, 1);
+  posted.send(bridge.request(to_node(busy), TMB_OP_READ_STATUS));
+  posted.send(bridge.request(to_node(nodes - 1), TMB_OP_READ_STATUS));
+  posted.send(bridge.request(to_node(fail_array / 4, 1u << (fail_array % 4)), TMB_OP_READ_FAIL, {0}));
+  posted.send(bridge.request(to_nodes(bench.session.all_nodes()), TMB_OP_NOP));
+  for (int run = 0; run < 4; run++) posted.send(bridge.request(to_nodes(bench.session.all_nodes(), 3u), TMB_OP_RUN_RA));
+
+  std::vector<int> read_nodes;
+  for (int index = 0; index < std::min(nodes, 8); index++) read_nodes.push_back((first_read + index) % nodes);
+  std::sort(read_nodes.rbegin(), read_nodes.rend());
+  std::vector<Packet> reads;
+  for (int node : read_nodes) reads.push_back(posted.send(bridge.request(to_node(node), TMB_OP_SCAN_READ)));
+  return reads;
 }
 
-// Takes the answers of posted requests, so that none is left for a later request that reuses its
-// sequence number
-void collect(ModelBridge& bridge, std::vector<Packet>& posted, size_t count) {
-  count = std::min(count, posted.size());
-  for (size_t index = 0; index < count; index++) bridge.wait(posted[index], 2000000);
-  posted.erase(posted.begin(), posted.begin() + static_cast<long>(count));
-}
+// Scan data that entered the port while the nodes read by a busy set still had their SCAN_READ to answer
+struct BusyCheck {
+  std::vector<Packet> reads;
+  size_t arrivals = 0;  // answers that had arrived before the reads were sent
+  uint64_t data_start = 0;  // port word count at the first word of the scan data behind them
+  std::string what;
+};
 
 }  // namespace
 
@@ -691,6 +837,17 @@ TMB_TEST(scan_capture_busy_nodes, 30000000) {
   const int last = nodes - 1;
   const bool directed = harness.options().seed == 1;
 
+  // Slots 0 and 1 of every node finish a raw-view run first, so that redundancy analysis can keep
+  // every node controller busy later
+  session.configure(to_nodes(all), march_c_minus());
+  session.start(to_nodes(all, 3u), start_flags(false, true, false, TMB_BG_CHECKERBOARD));
+  std::vector<int> analysed;
+  for (int node = 0; node < nodes; node++) {
+    analysed.push_back(node * 4);
+    analysed.push_back(node * 4 + 1);
+  }
+  session.run(analysed, 2000000);
+
   // Marches that run through every capture: a diagnosis run with faults on slot 3 of the busy node
   // and the last node, whose FIFOs fill and stall until read, and production runs on slot 2
   std::vector<int> diagnosed{busy * 4 + 3, last * 4 + 3};
@@ -704,13 +861,13 @@ TMB_TEST(scan_capture_busy_nodes, 30000000) {
                                            std::to_string(bit), harness.cycle());
     }
   }
-  session.configure(to_nodes(all), march_c_minus());
   session.start(to_nodes(all, 1u << 2), start_flags(false, false, false, TMB_BG_CHECKERBOARD));
   session.start(to_node(busy, 1u << 3), start_flags(true, true, false, TMB_BG_SOLID));
   if (last != busy) session.start(to_node(last, 1u << 3), start_flags(true, false, false, TMB_BG_ROW_STRIPE));
 
   const int sets = directed ? 2 : 3;
   int overlapped = 0;  // TAP commands sent while parallel words still waited
+  std::vector<BusyCheck> busy_checks;
   for (int set = 0; set < sets; set++) {
     const bool compare = set % 2 == 1;
     const int length = directed ? (set == 0 ? 24 : 40) : static_cast<int>(harness.random_range(4, 48));
@@ -720,17 +877,32 @@ TMB_TEST(scan_capture_busy_nodes, 30000000) {
     const std::string name = std::string(compare ? "compare" : "MISR") + " set " + std::to_string(set) + ", " +
                              std::to_string(length) + "-vector chains";
     harness.port_in().gap = directed ? 0.0 : 0.1;
+    harness.port_out().ready = directed ? 1.0 : 0.9;
+    Posted posted(bridge);
+    auto pattern_data = [&](int flip_every) {
+      return compare ? bench.compare_unload(all, length, flip_every, compare_mask) : bench.random_vectors(length);
+    };
+    auto busy_set = [&](const std::string& what, int echoes, int fail_array) {
+      BusyCheck check;
+      check.arrivals = bench.arrivals();
+      check.reads = busy_commands(bench, posted, busy, echoes, fail_array, 8 * static_cast<int>(busy_checks.size()));
+      check.what = name + ", " + what;
+      busy_checks.push_back(check);
+    };
+    auto data_follows = [&] {
+      busy_checks.back().data_start = bench.queued_end() + 1;
+      bench.mark(busy_checks.back().data_start);
+    };
 
-    // The setup goes in behind the busy node's queue, without waiting for its answer
+    // The setup goes in behind the busy commands. In the first set it names nodes 0 and 1 only and a
+    // packet cut off by the idle limit comes next, as in the ring model's case; the other nodes keep
+    // the configuration after reset.
     for (int node = 0; node < nodes; node++) bench.chains.set_length(node, length);
     bridge.sync_chains();
-    std::vector<Packet> posted;
-    busy_commands(bench, busy, 6, diagnosed[0], posted);
+    busy_set("setup", 6, diagnosed[0]);
     const uint32_t word0 = static_cast<uint32_t>(length) | (static_cast<uint32_t>(pulses) << 16) | (compare ? 1u << 20 : 0u);
-    posted.push_back(bridge.request(to_nodes(all), TMB_OP_SCAN_CONFIG, {word0, compare_mask}));
-    bridge.send(posted.back());
-
-    // In the first set a packet cut off by the idle limit comes next, as in the ring model's case
+    posted.send(bridge.request(to_nodes(set == 0 ? 3u & all : all), TMB_OP_SCAN_CONFIG, {word0, compare_mask}));
+    data_follows();
     if (set == 0) {
       std::vector<uint32_t> words = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, bench.random_vectors(4)).frame();
       words.resize(3 + bench.vector_words());
@@ -742,40 +914,30 @@ TMB_TEST(scan_capture_busy_nodes, 30000000) {
       harness.step(wait);
       bridge.follow_framer(kParallel);
     }
+    bench.load(to_nodes(all), pattern_data(3), TMB_MAX_SCAN_PAYLOAD, !directed, compare);
 
-    // Each pattern: busy commands, the load, the capture, then a report of every node and more busy
-    // commands, which wait at the injection while the capture waits. TAP commands come in while
-    // the parallel port's words are still going in.
+    // Each pattern: busy commands, the capture, and at once the next load, which passes the waiting
+    // capture and waits at every node behind its SCAN_READ. TAP commands come in every other pattern
+    // while the parallel port's words are still going in.
     for (int pattern = 0; pattern < patterns; pattern++) {
-      const size_t earlier = posted.size();
-      busy_commands(bench, busy, 4, diagnosed[pattern % 2], posted);
-      const std::vector<uint32_t> data =
-          compare ? bench.compare_unload(all, length, 3, compare_mask) : bench.random_vectors(length);
-      bench.load(to_nodes(all), data, TMB_MAX_SCAN_PAYLOAD, !directed, compare);
-      posted.push_back(bridge.request(to_root(), TMB_OP_SCAN_CAPTURE));
-      bridge.send(posted.back());
-      for (int node = 0; node < nodes; node++) {
-        posted.push_back(bridge.request(to_node(node), TMB_OP_SCAN_READ));
-        bridge.send(posted.back());
-      }
-      busy_commands(bench, busy, 2, diagnosed[(pattern + 1) % 2], posted);
+      const size_t earlier = posted.list.size();
+      busy_set("pattern " + std::to_string(pattern), 4, diagnosed[pattern % 2]);
+      posted.send(bridge.request(to_root(), TMB_OP_SCAN_CAPTURE));
+      data_follows();
+      bench.load(to_nodes(all), pattern_data(pattern + 1 < patterns ? 3 : 2), TMB_MAX_SCAN_PAYLOAD, !directed, compare);
 
       // A status snapshot from the TAP can overtake the parallel port's older ones in the bridge, so
       // the TAP sends commands that answer alike at any time
-      overlapped += !harness.port_in().idle();
-      posted.push_back(bridge.request(to_node(last), TMB_OP_ECHO, bench.random_vectors(1), kTapPort));
-      bridge.send(posted.back(), kTapPort);
-      posted.push_back(bridge.request(to_nodes(all), TMB_OP_NOP, {}, kTapPort));
-      bridge.send(posted.back(), kTapPort);
-      collect(bridge, posted, earlier);
+      if (pattern % 2 == 1) {
+        overlapped += !harness.port_in().idle();
+        posted.send(bridge.request(to_node(last), TMB_OP_ECHO, bench.random_vectors(1), kTapPort), kTapPort);
+        posted.send(bridge.request(to_nodes(all), TMB_OP_NOP, {}, kTapPort), kTapPort);
+      }
+      posted.collect(earlier);
     }
 
-    // The unload of the last capture
-    const std::vector<uint32_t> unload =
-        compare ? bench.compare_unload(all, length, 2, compare_mask) : bench.random_vectors(length);
-    bench.load(to_nodes(all), unload, TMB_MAX_SCAN_PAYLOAD, !directed, compare);
     harness.require(bridge.settle_all(2000000), name + ": answers missing");
-    collect(bridge, posted, posted.size());
+    posted.collect(posted.list.size());
     bench.check_delivered(name);
     bench.read_all();
     uint32_t signature = 0;
@@ -783,7 +945,25 @@ TMB_TEST(scan_capture_busy_nodes, 30000000) {
     harness.check(signature != 0, name + ": the unload shows nothing in the model, so the check is empty");
   }
   harness.port_in().gap = 0.25;
+  harness.port_out().ready = 0.75;
   harness.note(std::to_string(overlapped) + " TAP commands went in while parallel words waited");
+
+  // The scan data behind each busy set entered the port before every node had answered its SCAN_READ
+  int held = 0;
+  int64_t least = INT64_MAX;
+  for (const BusyCheck& check : busy_checks) {
+    const uint64_t entered = bench.marked(check.data_start);
+    for (const Packet& read : check.reads) {
+      const uint64_t answered = bench.answered_at(read, check.arrivals);
+      least = std::min(least, static_cast<int64_t>(answered) - static_cast<int64_t>(entered));
+      held += harness.check(entered != 0 && answered > entered,
+                            check.what + ": node " + std::to_string(read.dest()) + " answered its SCAN_READ at cycle " +
+                                std::to_string(answered) + ", before the scan data behind it entered the port at cycle " +
+                                std::to_string(entered) + ", so the node was not kept busy");
+    }
+  }
+  harness.note(std::to_string(held) + " node SCAN_READs were still unanswered when the scan data behind them came in, "
+               "the earliest answer " + std::to_string(least) + " clocks after its data");
 
   // The marches kept running through every capture
   std::vector<int> runs = diagnosed;
@@ -845,8 +1025,13 @@ TMB_TEST(scan_count_saturation, 40000000) {
 
 namespace {
 
-double efficiency_set(ScanBench& bench, int length, int patterns) {
+// MISR-mode patterns on the parallel port with a capture after each. The figure is the scan payload
+// against the port clocks from the first word of the first load to the last word of the last one. With
+// status_every set, the TAP sends a READ_STATUS each time the port has taken that many more patterns,
+// as fast as the TAP allows.
+void efficiency_set(ScanBench& bench, int length, int patterns, int status_every) {
   Harness& harness = bench.harness;
+  ModelBridge& bridge = bench.bridge;
   const uint32_t all = bench.session.all_nodes();
   bench.setup(all, length, 1);
   harness.port_in().gap = 0;
@@ -855,44 +1040,90 @@ double efficiency_set(ScanBench& bench, int length, int patterns) {
   const uint64_t first = bench.queued_end() + 1;
   bench.mark(first);
   const uint64_t words_before = bench.payload_words;
-  uint64_t last = 0;
+  std::vector<uint64_t> pattern_ends;
   for (int pattern = 0; pattern < patterns; pattern++) {
     bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
-    last = bench.queued_end();
+    pattern_ends.push_back(bench.queued_end());
     if (pattern + 1 < patterns) bench.capture_posted();
   }
+  const uint64_t last = pattern_ends.back();
   bench.mark(last);
   const uint64_t payload = bench.payload_words - words_before;
   bench.capture_posted();
   bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
-  harness.require(bench.bridge.settle(kParallel, 4000000), "SCAN_CAPTURE not answered");
-  bench.check_delivered(std::to_string(length) + "-vector efficiency set");
-  bench.read_all();
 
+  // Status reads through the TAP while the patterns go in
+  int reads = 0;
+  size_t next_read = static_cast<size_t>(status_every);
+  while (status_every > 0 && harness.port_in().words_sent() < last) {
+    const uint64_t sent = harness.port_in().words_sent();
+    const size_t taken =
+        static_cast<size_t>(std::upper_bound(pattern_ends.begin(), pattern_ends.end(), sent) - pattern_ends.begin());
+    if (taken >= next_read) {
+      bridge.send(bridge.request(to_node(reads % bench.nodes()), TMB_OP_READ_STATUS, {}, kTapPort), kTapPort);
+      reads++;
+      next_read = taken + status_every;
+    } else {
+      harness.tap().packet_scan(false, 0);
+    }
+  }
+
+  const std::string name = std::to_string(length) + "-bit chains" +
+                           (status_every > 0 ? ", READ_STATUS from the TAP" : "");
+  harness.require(harness.wait_until([&] { return bench.marked(last) != 0; }, 4000000),
+                  name + ": the port did not take the last load");
   const uint64_t start = bench.marked(first);
   const uint64_t end = bench.marked(last);
-  if (!harness.check(start != 0 && end >= start, "the window of the efficiency set was not seen")) return 0;
-  const uint64_t clocks = end - start + 1;
-  const double efficiency = static_cast<double>(payload) / static_cast<double>(clocks);
-  char line[200];
-  std::snprintf(line, sizeof line,
-                "scan efficiency, %d-bit chains: %llu payload words in %llu port clocks, %.2f%% of the payload bits "
-                "(target 95%%)",
-                length, static_cast<unsigned long long>(payload), static_cast<unsigned long long>(clocks),
-                100.0 * efficiency);
-  std::printf("%s\n", line);
-  harness.note(line);
-  harness.check(efficiency >= 0.95, std::string("below the 95% target: ") + line);
-  return efficiency;
+  if (harness.check(start != 0 && end >= start, name + ": the window of the set was not seen")) {
+    const uint64_t clocks = end - start + 1;
+    const double efficiency = static_cast<double>(payload) / static_cast<double>(clocks);
+    char line[300];
+    std::snprintf(line, sizeof line,
+                  "scan efficiency, %s: %d patterns, %llu payload words in %llu port clocks, %.2f%% of the payload "
+                  "bits (target 95%%)",
+                  name.c_str(), patterns, static_cast<unsigned long long>(payload),
+                  static_cast<unsigned long long>(clocks), 100.0 * efficiency);
+    std::string report = line;
+    if (status_every > 0) {
+      report += ", " + std::to_string(reads) + " READ_STATUS sent, at most one every " + std::to_string(status_every) +
+                " patterns";
+    }
+    std::printf("%s\n", report.c_str());
+    harness.note(report);
+    harness.check(efficiency >= 0.95, "below the 95% target: " + report);
+    if (status_every > 0) harness.check(reads >= 2, name + ": fewer than two status reads in the window");
+  }
+
+  harness.require(bridge.settle_all(4000000), name + ": answers missing");
+  bench.check_delivered(name);
+  bench.read_all();
+}
+
+// The target is a figure of the large build
+void require_large(Session& session) {
+  session.harness.require(session.build().vector_words == 4 && session.nodes() == 16,
+                          "the scan efficiency target applies to the large build only");
 }
 
 }  // namespace
 
 TMB_TEST(scan_efficiency, 4000000) {
   Session session(harness);
+  require_large(session);
   session.boot();
   ScanBench bench(session);
-  efficiency_set(bench, 512, 4);
-  efficiency_set(bench, 64, 16);
+  efficiency_set(bench, 512, 4, 0);
+  efficiency_set(bench, 64, 16, 0);
+  session.finish();
+}
+
+// A ring command taken while a capture waits holds the scan data behind it until the capture answers
+TMB_TEST(scan_efficiency_status_reads, 8000000) {
+  Session session(harness);
+  require_large(session);
+  session.boot();
+  ScanBench bench(session);
+  efficiency_set(bench, 512, 12, 2);
+  efficiency_set(bench, 64, 96, 4);
   session.finish();
 }
