@@ -948,22 +948,25 @@ TMB_TEST(scan_capture_busy_nodes, 30000000) {
   harness.port_out().ready = 0.75;
   harness.note(std::to_string(overlapped) + " TAP commands went in while parallel words waited");
 
-  // The scan data behind each busy set entered the port before every node had answered its SCAN_READ
+  // The scan data behind each busy set entered the port at least one analysis of slots 0 and 1 before
+  // the node answered its SCAN_READ. Without the analyses the answers come a few clocks after the data.
+  const int64_t analysis = 2 * 41;
   int held = 0;
   int64_t least = INT64_MAX;
   for (const BusyCheck& check : busy_checks) {
     const uint64_t entered = bench.marked(check.data_start);
     for (const Packet& read : check.reads) {
       const uint64_t answered = bench.answered_at(read, check.arrivals);
-      least = std::min(least, static_cast<int64_t>(answered) - static_cast<int64_t>(entered));
-      held += harness.check(entered != 0 && answered > entered,
+      const int64_t after = static_cast<int64_t>(answered) - static_cast<int64_t>(entered);
+      least = std::min(least, after);
+      held += harness.check(entered != 0 && answered != 0 && after >= analysis,
                             check.what + ": node " + std::to_string(read.dest()) + " answered its SCAN_READ at cycle " +
-                                std::to_string(answered) + ", before the scan data behind it entered the port at cycle " +
-                                std::to_string(entered) + ", so the node was not kept busy");
+                                std::to_string(answered) + ", less than one analysis after the scan data behind it " +
+                                "entered the port at cycle " + std::to_string(entered) + ", so the node was not busy");
     }
   }
-  harness.note(std::to_string(held) + " node SCAN_READs were still unanswered when the scan data behind them came in, "
-               "the earliest answer " + std::to_string(least) + " clocks after its data");
+  harness.note(std::to_string(held) + " node SCAN_READs answered at least one analysis after the scan data behind them "
+               "came in, the earliest " + std::to_string(least) + " clocks after");
 
   // The marches kept running through every capture
   std::vector<int> runs = diagnosed;
