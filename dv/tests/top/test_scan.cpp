@@ -570,8 +570,9 @@ TMB_TEST(scan_overlap, 8000000) {
     // 2 behind it. In the small build a second packet behind a capture waits for the shift of the
     // first pattern, so there the bad packet goes alone between the captures.
     const int place = large ? round % 3 : 0;
+    const char* const places[] = {"after both captures", "ahead of the bad packet", "behind the bad packet"};
     const std::string name = std::string(cut ? "cut-off" : "bad-CRC") + " packet between two waiting captures, " +
-                             (compare ? "compare" : "MISR") + " unload, load " + std::to_string(place);
+                             (compare ? "compare" : "MISR") + " unload, second load " + places[place];
     auto second_load = [&] {
       const std::vector<uint32_t> words =
           compare ? bench.compare_unload(all, chain, 3, compare_mask) : bench.random_vectors(chain);
