@@ -145,8 +145,9 @@ First review
      - Compare-mode unload uses about half the bus.
      - minor
      - The 95% target is for MISR unload. The compare-mode figure is documented.
-     - ``scan_efficiency`` (long list, MISR unload) does not pass: its 64-bit chain set misses the
-       target and is listed as failing, and its 512-bit set meets it. Compare mode is not measured
+     - ``scan_efficiency`` (long list, MISR unload), both chain sets above 95%.
+       ``scan_efficiency_status_reads`` does not pass: with READ_STATUS from the TAP the 64-bit set
+       misses the target (listed). Compare mode is not measured
 
 Second review
 -------------
@@ -194,7 +195,7 @@ Second review
      - Scan packets after SCAN_CAPTURE pass the waiting capture, carry a capture count and are staged
        until the strobe. The capture waits only for the scan packets ahead of it.
      - ring protocol model (``CAPTURE_TAG``); scan bench ``staging``; injection bench;
-       ``scan_overlap``; ``scan_efficiency`` (long list), which does not pass with 64-bit chains (listed)
+       ``scan_overlap``; ``scan_efficiency`` (long list)
    * - R6
      - After a reset, sequence 255 is answered as a duplicate of a packet that never ran.
      - serious

@@ -127,7 +127,9 @@ Proofs
    * - ``framer:check``
      - tmb_framer, tmb_framer_check, tmb_packet_store (small build, parallel port)
      - Every packet that leaves is the next one the reference parser accepted, word for word, and
-       carries the reference's verdict. No command leaves from a packet that failed a check.
+       carries the reference's verdict. No command leaves from a packet that failed a check. The
+       input is ready in the clock after a CRC word, so a packet holds the input for at most two
+       clocks of its own.
      - abc bmc3
      - bounded, 10 clocks
    * - ``framer:deep``
@@ -367,7 +369,7 @@ it, in 1291 s of wall time with two at a time.
      - 1 s
    * - ``framer:check``
      - passed to depth 10
-     - 20 s
+     - 24 s
    * - ``framer:deep``
      - passed to depth 12
      - 160 s, and 106 s in the long list

@@ -135,8 +135,9 @@ accepts a word while the logic behind it is in reset or booting: ``port_in_ready
 rising edge of ``clk`` after ``rst_n`` falls until boot is done, and PACKET's ``in_ready`` is captured
 as 0. No stale response word is returned through PACKET after a core reset. With blank fuses boot ends
 within 20,000 clocks after the release of ``rst_n``. While the core is in reset or booting, STATUS
-reads zero in bits 2:0. A command that reads counters counts itself among the accepted packets. Boot runs after every core reset and ends with ``boot_done`` high. Control
-state is reset, and array contents are not.
+reads zero in bits 2:0, apart from the snapshot's delay that the TAP's capture rules give. Boot runs
+after every core reset and ends with ``boot_done`` high. Control state is reset, and array contents
+are not.
 
 ``port_out_valid`` is also low from that clock edge while ``rst_n`` stays low, so a response that was
 leaving the parallel port is cut off and the host drops the partial packet. ``scan_clk`` gives no rising
@@ -1346,6 +1347,7 @@ Root commands
 Counters are 16 bits, saturate and are cleared only by the core reset. The TAP reset clears nothing at
 the root. READ_COUNTERS takes all its words in the clock in which the root controller executes it, the
 clock after its last word reaches the root controller, so a count made later appears in the next read.
+A READ_COUNTERS packet counts itself among the accepted packets of its port.
 
 Power
 -----

@@ -8,13 +8,26 @@ data corruption or hang.
 Sign-off not complete
 ---------------------
 
-- ``make pnr`` has not been run, so no routed netlist exists, no hold or fast-corner timing is known
-  and no netlist has been proved equal to the RTL.
-- Gate-level simulation covers the small build only. Its synthesized netlist passes ``smoke`` and
-  ``diag_full_rate`` in the harness and leaves reset from X with every control output known
-  (``make gate-small``, see tools/README.rst). The large build's netlist has not been simulated.
-  At gate level the harness cannot find the RAMs by their hierarchy, so fault-injection tests do not
-  run there, and the bound checkers are absent.
+- ``make pnr`` lays out the small build whole. Its one run so far routed every net with no router DRC
+  violation and met hold at both corners (+15.38 ps at ``WC``, +13.03 ps at ``BC``) and setup at
+  ``BC`` (+1,001.07 ps), but missed setup at ``WC`` by 91.36 ps. The failing paths run from the
+  functional write data inputs (``func_write_data``) into the flop RAM of slot 0. Layout put about 20
+  hold buffers on each such input, because the ports' 40 ps minimum input delay is measured from the
+  ideal clock while the clock reaches the flops behind them 418 to 681 ps later. Setup had 0.10 ps
+  left before detailed routing. The fix belongs in the port budget or in a register at the wrapper's
+  functional inputs, and neither has been made.
+- The routed netlist is proved equal to the synthesized one, but the proof of the synthesized netlist
+  against the RTL ran out of its 4,000 s budget without an answer, so no routed netlist is proved
+  equal to the RTL. The whole small build is too large for one proof, and a proof per unit has not
+  been set up.
+- ``make pnr`` has not yet run from start to finish. Its run was stopped while the GDS was merged,
+  after the final report, and the report and both equivalence steps were then run through their own
+  make rules on that run's results. No GDS exists.
+- Gate-level simulation covers the small build only, and has not been run on the netlist of the
+  current RTL. An earlier netlist passed ``smoke`` and ``diag_full_rate`` in the harness and left
+  reset from X with every control output known (``make gate-small``, see tools/README.rst). The large
+  build's netlist has not been simulated. At gate level the harness cannot find the RAMs by their
+  hierarchy, so fault-injection tests do not run there, and the bound checkers are absent.
 - Synthesis turns some register bits into constants, among them registers without a reset that it
   assumes to start at that value. The X check runs on the netlist as synthesized, so it cannot see
   whether those registers would start unknown in silicon.
@@ -22,31 +35,20 @@ Sign-off not complete
 Targets
 -------
 
-- Scan load efficiency in the large build with 64-bit chains is 94.99% of the parallel port's payload
-  bits against 95% (``scan_efficiency``, ``make test-top-long``). The capture wait no longer costs port
-  clocks. The remaining loss is the framer's three clocks per packet (header check, egress
-  reservation, CRC check), and a 64-bit pattern takes two packets. Removing one of those clocks would
-  give about 95.7%; that framer change has not been made. The 512-bit set reaches 97.11%.
-- ``make synth-large`` misses 2,353 ps at the slow corner in the unit table, by 43.2 ps in the memory
-  wrapper (316 endpoints, functional write inputs to the spare-row flops) and by 29.1 ps in the TAP
-  framer (7 endpoints, the inbound FIFO's read pointer to the CRC). Synthesis's layout estimate meets
-  the clock by 64 ps. The wrapper had 138.0 ps in the run before with no change of its own, which is
-  within the run-to-run spread of about 300 ps that doc/timing.rst describes. ``make synth-small``
-  meets the clock by 6.6 ps (layout estimate 7 ps). Neither miss was worked on.
-
-- ``.ci/run`` took 39.8 minutes on 8 cores on a clean clone before the changes below, against the aim
-  of half an hour. Since then the top-level models are built from ungrouped files with long functions
-  split (the large coverage model built in 5 minutes instead of 24 on the same loaded machine), with
-  every core even under a calling make's job server, lint, elab and the proofs run beside the tests,
-  and the frame-lock and repair-rate figures run outside CI. The last ``.ci/run`` on a clean clone
-  took 44 minutes on 8 cores that synthesis and long proofs shared with it, and used 13,927 s of
-  processor time. It has not been timed on a quiet machine. On 2 cores, where the stages run in turn,
-  that processor time alone comes to about 116 minutes, close to the 120-minute limit.
-- The whole long list (``make test-top-long``) has not run on the current RTL. Its repair-rate,
-  scan-efficiency, full-run and count-saturation entries ran on the large build, and the rest ran
-  before the latest changes to the scan unit, the asynchronous FIFO and the merge table.
-  ``repair_rate_top`` and ``scan_count_saturation`` each took longer than the harness's former 900 s
-  wall-clock limit on a loaded machine.
+- With a READ_STATUS from the TAP as often as the TAP carries one, scan load with 64-bit chains
+  reaches SCANSTATUS of the parallel port's payload bits against 95%
+  (``scan_efficiency_status_reads``, ``make test-top-long``). A ring command that the injection takes
+  while a SCAN_CAPTURE waits holds the scan data behind it until the capture is answered, and each
+  read costs about 59 port clocks. The 512-bit set reaches SCANSTATUS512. Without the reads both sets
+  meet the target (``scan_efficiency``). The injection has not been changed to let scan data pass a
+  parked ring command.
+SYNTHITEM
+CIITEM
+- The whole long list (``make test-top-long``) has not run on the current RTL. ``scan_efficiency``
+  and ``scan_efficiency_status_reads`` ran on the final framer, and the new tests of the list ran on
+  the small build, the large build in part. ``random_traffic`` on the large build has not finished a
+  run. The other entries last ran before the latest changes to the framer, the TAP bridge, the
+  sequencer and the memory wrapper.
 
 Proofs
 ------
@@ -88,7 +90,7 @@ Tests
 -----
 
 - Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
-  reason each. Only ``scan_efficiency`` is there, for the target above.
+  reason each. Only ``scan_efficiency_status_reads`` is there, for the target above.
 - ``scan_count_saturation`` and ``repair_rate_top`` on the large build, in the long list, and
   ``repair_flow`` on the large coverage build, in CI, come within reach of the harness's 1,800 s
   wall-clock limit on a machine loaded about twice over.
@@ -105,7 +107,9 @@ Tests
   READ_RA of the same node before its answer, a production run's fail FIFO is read only after the
   run, and a TAP reset comes only after every whole TAP packet has left the framer, since the model
   cannot tell which of them the reset dropped. The scan commands and FUSE_PROGRAM are left out of
-  the random traffic.
+  the random traffic. The model bridge judges an answer against the model's state when the answer
+  arrives, which these ordering rules make safe, and in production mode the records that a fail read
+  during a run returns depend on when it is read, so the model does not predict them.
 - The root's PARAM_ERROR for a payload on CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY and
   FUSE_BOOT cannot be reached from the ports, because their payload limit is zero and the header check
   answers HEADER_ERROR first. The root bench does not send such a packet either.
@@ -118,16 +122,27 @@ Weaknesses found by reading or by probes
 - The functional read path from the RAM through the column steering to ``func_read_data`` has no
   register, which the tile's timing must allow for. The specification fixes the functional read
   latency.
-- The read-completion flag of a latency-2 memory wrapper has no reset, so that functional reads go on
-  through a core reset. It is defined one clock after the first clock edge.
+- The read-completion flag of a latency-2 memory wrapper and the registers that run its spare-row RAM
+  a clock behind have no reset, so that functional reads and writes go on through a core reset. They
+  are defined one clock after the first clock edge.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
   In the small build every node controller endpoint has at least 636 ps of slack. The large build has
   not been timed since.
-- STATUS bit 2 is made on the TCK side and bits 0 and 1 come from the snapshot, so a host that captures
-  STATUS without the idle TCK cycles the specification asks for can see PACKET ready with boot done
-  still 0.
+- The TAP's capture limits (a snapshot at most 12 rising TCK edges old, STATUS zero for at most 32
+  edges after a reset ends) were derived by hand, allowing one edge for each synchronizer to settle.
+  The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
+  A capture can miss a core reset that began up to 12 TCK edges before it, and the word shifted in
+  that scan is then lost, as the specification states.
+- The sequencer relies on the node controller to refuse a STOP once the last operation has issued. A
+  STOP reaching the sequencer at that point would be reported at DONE as a stop by command.
 - The ring protocol model took 212 s (4,853,896 states) against its 300 s limit, and earlier runs
   took up to 279 s on a loaded machine.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted.
-  Counted up to that packet's CRC word instead, the parallel port reaches 99.645% within 520 words.
+  Counted up to that packet's CRC word instead, the parallel port reaches 99.654% within 520 words.
+- The specification does not yet say in which array states ``test_active`` is high or on which clocks
+  it changes, what a functional access sees in the clock in which WRITE_REPAIR, APPLY_RA, a chain
+  update or FUSE_BOOT changes a repair register, what the fuse pins do when a core reset cuts a
+  FUSE_PROGRAM short, whether SET_RANKS applies to arrays already waiting and SET_IDLE to a packet
+  already under way, and what SCAN_CONFIG does to scan data of an earlier configuration still staged
+  at a node. Which of the TAP framer's counters STATUS bits 15:8 sum is not stated either.

@@ -65,24 +65,33 @@ Only the hardest units have benches of their own.
    * - framer
      - ``test-framer``
      - every header, CRC, sequence, duplicate, address and idle check, every resynchronization path,
-       cut-through scan packets and their verdicts, and the frame-lock target on 20,000 corrupted
-       packets per port in each build (100,000 in the large build through ``test-framer-long``)
+       cut-through scan packets and their verdicts, at most two held clocks per packet on 400
+       back-to-back good and failing packets per port (``throughput``), and the frame-lock target on
+       20,000 corrupted packets per port in each build (100,000 in the large build through
+       ``test-framer-long``)
    * - router
      - ``test-router``
      - a ring of four routers with random unicast, multicast and scan traffic, local stalls and
        scan_hold, delivery exactly once and in order, response order per node, one word per clock,
        and scan tails that leave a node only after its node took them (``scan_tail``), also while the
-       scan unit stalls tails at random (``tail_stall``)
+       scan unit stalls tails at random (``tail_stall``) and while it holds every tail for 40 to 160
+       clocks with credits free on the forward link (``tail_hold``)
    * - slice
      - ``test-slice``
      - a march sequencer and memory wrapper across the parameter range, every address order, background
        and operation type, read-during-write, pauses, stop and resume, a STOP during a pause with and
        without a stop already pending, repair, functional access across a core reset with and
-       without repaired rows, and status sampled every clock around DONE with a fail on the final
-       read (``final_read_fail_status_every_clock``), against a bench reference
+       without repaired rows, status sampled every clock around DONE with a fail on the final
+       read (``final_read_fail_status_every_clock``), stop requests of every source (STOP, stop on
+       fail, address and data breakpoints) swept across the end of runs that end in a read, a write,
+       one pause or two, with state and stop fields checked together every clock, and functional
+       writes and reads of spare-mapped rows on consecutive clocks (``functional_back_to_back``),
+       against a bench reference
    * - tap
      - ``test-tap``
-     - the TAP controller, IR, IDCODE, BYPASS, PACKET and STATUS, TAP and core resets, and the
+     - the TAP controller, IR, IDCODE, BYPASS, PACKET and STATUS, TAP and core resets, captures of
+       STATUS and PACKET with no idle cycles at every TCK offset to boot done and to the end of a core
+       reset and straight after TCK restarts (``status_offsets``), and the
        asynchronous FIFO under a synchronizer model that resolves a late change at random (40 seeds),
        a clear in each phase of either side's handshake with a fast and a slow peer (``phases``), and
        the replayed counterexample of the clearing proof (``trace``)
@@ -96,7 +105,9 @@ Only the hardest units have benches of their own.
      - the redundancy intake and search of the small build's four slot shapes on 4,000 random
        repairable fault maps and 400 unfiltered maps (20,000 and 2,000 through ``test-ra-long``)
        against the bench's own exhaustive solver, the
-       repair-rate target, and 8 batches that send RUN_RA in the clock of the last read
+       repair-rate target, 8 batches that send RUN_RA in the clock of the last read, and 32
+       directed maps with the cells of one row or one column on consecutive reads, RUN_RA in the
+       clock of the last read and the clock after, and a clear while the intake stages hold fails
    * - repair
      - ``test-repair``
      - the chain driver, repair controller, SECDED and fuse port against a chain model with one register
@@ -189,11 +200,16 @@ covers, where it covers one.
      - a core reset and a TAP reset while the chains shift, with a scan command in the first cycle
        after each
    * - ``scan_overlap``
-     - loads sent behind SCAN_CAPTURE are staged and shift only after the strobe, and a load that finds
-       both halves full waits (O3, R5, ring model case)
+     - loads sent behind SCAN_CAPTURE are staged and shift only after the strobe, a load that finds
+       both halves full waits, and two captures wait together around a packet with a bad CRC or cut
+       off by the idle limit, in MISR and compare mode, which is never shifted (O3, R5, ring model
+       case)
    * - ``scan_efficiency``
      - large build, long list, 512-bit and 64-bit pattern sets on the parallel port with a capture per
-       pattern, measured against 95% (B6)
+       pattern, each measured against 95% (B6)
+   * - ``scan_efficiency_status_reads``
+     - the same with a READ_STATUS from the TAP as often as the TAP carries one, each set measured
+       against 95%
    * - ``repair_flow``
      - random repairable and unrepairable fault maps on every slot type in both modes, judged by the
        exhaustive solver. Repaired arrays rerun clean in the repaired view, before and after chain
@@ -219,9 +235,12 @@ covers, where it covers one.
        with the parallel output ready 100%, 50% and 20% of clocks. Each answer must be one report that
        the model held between the read's entry and the end of the scan data sent before it
    * - ``scan_capture_busy_nodes``
-     - scan setups, loads and captures while every node controller has ECHOs, READ_STATUS, READ_FAIL
-       and multicast NOPs queued, marches run and fail FIFOs fill, with TAP commands during the
-       capture's wait (ring model case "capture after posted scan data")
+     - scan setups, loads and captures while every node controller has ECHOs, READ_STATUS, READ_FAIL,
+       multicast NOPs and redundancy analyses queued, with load, capture and the next load streamed
+       back to back and TAP commands during the capture's wait. Each node's SCAN_READ must come at
+       least one analysis after the scan data behind it entered, and the capture pulses of every
+       node are compared strobe by strobe (O3, O4, ring model case "capture after posted scan
+       data")
    * - ``scan_count_saturation``
      - compare unloads that take the fail count and the first failing index to their 65,535 limit
    * - ``stop_multicast_end``

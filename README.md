@@ -27,12 +27,13 @@ The register header for software is [include/tmb_regs.h](include/tmb_regs.h).
 ## Features
 
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a 34-bit PACKET register with per-scan word acceptance, and a
-  STATUS snapshot, crossing to the core clock through gray-coded FIFOs.
+  STATUS snapshot that every capture reads whole, whatever the host does with TCK, crossing to the
+  core clock through gray-coded FIFOs.
 - A 32-bit parallel test port at one word per clock each way.
 - One framer per port: sync hunt, header checks, CRC-32 at 32 bits per clock, sequence and duplicate
   rules, address checks, idle limit, error counters, one error response per bad packet and no other
   effect. Command packets are stored whole and checked before they are injected. Scan data packets are
-  cut-through with a verdict on their tail.
+  cut-through with a verdict on their tail. A packet of n words takes n + 2 clocks of its port.
 - Egress reservations per port and per-port epochs, so a stopped reader never blocks the ring and a TAP
   reset drops stale answers.
 - A ring of node routers with credit flow control on a command and a response channel, store-and-forward
@@ -75,6 +76,7 @@ make test-framer-long  # frame lock on 100,000 corrupted packets per port (outsi
 make test-ra-long      # repair rate on 20,000 fault maps (outside CI)
 make formal-long    # deeper and full proofs (outside CI)
 make synth     # synthesis and timing of both builds (outside CI)
+make pnr       # layout of the small build whole, its report and equivalence checks (outside CI)
 make sim-checkers-ci  # the top-level CI list of the small build in the team's simulator (outside CI)
 make gate-small       # the small build's netlist under one test and from X through reset (outside CI)
 ```
