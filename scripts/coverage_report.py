@@ -171,6 +171,8 @@ def main():
     arguments = parser.parse_args()
 
     failures = check_exclusions(arguments.exclusions)
+    if not arguments.data:
+        failures.append("no coverage data given (--data BUILD PATTERN)")
     builds = defaultdict(list)
     for build, pattern in arguments.data:
         found = sorted(glob.glob(pattern))
