@@ -8,7 +8,9 @@ data corruption or hang.
 Sign-off not complete
 ---------------------
 
-- ``make pnr`` lays out the small build whole. Its one run so far routed every net with no router DRC
+- ``make pnr`` lays out the small build whole. Its one run so far, on the RTL before the latest
+  changes to the framer, the TAP bridge, the sequencer, the memory wrapper and the merge table, routed
+  every net with no router DRC
   violation and met hold at both corners (+15.38 ps at ``WC``, +13.03 ps at ``BC``) and setup at
   ``BC`` (+1,001.07 ps), but missed setup at ``WC`` by 91.36 ps. The failing paths run from the
   functional write data inputs (``func_write_data``) into the flop RAM of slot 0. Layout put about 20
@@ -23,11 +25,11 @@ Sign-off not complete
 - ``make pnr`` has not yet run from start to finish. Its run was stopped while the GDS was merged,
   after the final report, and the report and both equivalence steps were then run through their own
   make rules on that run's results. No GDS exists.
-- Gate-level simulation covers the small build only, and has not been run on the netlist of the
-  current RTL. An earlier netlist passed ``smoke`` and ``diag_full_rate`` in the harness and left
-  reset from X with every control output known (``make gate-small``, see tools/README.rst). The large
-  build's netlist has not been simulated. At gate level the harness cannot find the RAMs by their
-  hierarchy, so fault-injection tests do not run there, and the bound checkers are absent.
+- Gate-level simulation covers the small build only. The netlist of the current RTL from
+  ``make synth-small`` passes ``smoke`` and ``diag_full_rate`` in the harness and leaves reset from X
+  with every control output known and boot done (``make gate-small``, see tools/README.rst). The
+  large build's netlist has not been simulated. At gate level the harness cannot find the RAMs by
+  their hierarchy, so fault-injection tests do not run there, and the bound checkers are absent.
 - Synthesis turns some register bits into constants, among them registers without a reset that it
   assumes to start at that value. The X check runs on the netlist as synthesized, so it cannot see
   whether those registers would start unknown in silicon.
@@ -36,14 +38,31 @@ Targets
 -------
 
 - With a READ_STATUS from the TAP as often as the TAP carries one, scan load with 64-bit chains
-  reaches SCANSTATUS of the parallel port's payload bits against 95%
+  reaches 93.16% of the parallel port's payload bits against 95%
   (``scan_efficiency_status_reads``, ``make test-top-long``). A ring command that the injection takes
   while a SCAN_CAPTURE waits holds the scan data behind it until the capture is answered, and each
-  read costs about 59 port clocks. The 512-bit set reaches SCANSTATUS512. Without the reads both sets
+  read costs about 59 port clocks. The 512-bit set reaches 97.45%. Without the reads both sets
   meet the target (``scan_efficiency``). The injection has not been changed to let scan data pass a
   parked ring command.
-SYNTHITEM
-CIITEM
+- ``make synth-large`` misses 2,353 ps at the slow corner by 37.7 ps at 5 endpoints in the redundancy
+  intake, on the one-clock update of the summary from the intake's registered row, which fans out to
+  every row match of the table. ``make synth-small`` misses by 64.1 ps at 4 endpoints in the ring
+  router, from the command buffer's forward index to its count of forwarded packets. Neither unit
+  changed since runs in which they met (44.8 ps and 147.0 ps), and synthesis's layout estimate meets
+  the clock in both builds (9 ps and 49 ps). The intake's syndrome decode already runs in two stages
+  ahead of the update, and the update is one read-modify-write so that back-to-back fails on one row
+  or column need no forwarding. Replicating the row register or splitting the row match across the
+  second decode stage has not been tried. The ring router (22.9 ps) and the repair controller (44.7
+  ps) are also within the run-to-run spread in the large build.
+- The last ``.ci/run`` on a clean clone ran on 8 cores that synthesis of both builds, a gate-level run
+  and long top-level tests shared with it. Its test stage took 3,730 s of wall time and 22,384 s of
+  processor time, and its proofs 2,162 s beside them, against the aim of half an hour for the whole
+  run. In that run ``repair_flow`` on the large coverage build used 1,146 s of processor time and
+  reached the harness's wall-clock guard of 1,800 s, which is now 3,600 s, ``random_traffic`` failed
+  (listed below), and the coverage report missed four cover points that are now listed as known
+  misses. The run has not been repeated on a quiet machine. On 2 cores, where the stages run in turn,
+  its processor time alone comes to well over the 120 minutes that CI allows, so the CI list must be
+  cut down before the project moves to a machine of 2 cores.
 - The whole long list (``make test-top-long``) has not run on the current RTL. ``scan_efficiency``
   and ``scan_efficiency_status_reads`` ran on the final framer, and the new tests of the list ran on
   the small build, the large build in part. ``random_traffic`` on the large build has not finished a
@@ -90,7 +109,13 @@ Tests
 -----
 
 - Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
-  reason each. Only ``scan_efficiency_status_reads`` is there, for the target above.
+  reason each. ``scan_efficiency_status_reads`` is there for the target above, and ``random_traffic``
+  on the small build. Seed 1 of the latter gets OK for two SET_BUDGET writes of budget 175 (cycles
+  372,180 and 409,153) where the model expects BUDGET_ERROR, so the model still holds an array started
+  and not done whose weight is over that budget. The test passed on the RTL before the latest changes
+  to the framer, the TAP bridge, the sequencer, the memory wrapper and the merge table, and whether the
+  model bridge's view of that array or the RTL's refusal is wrong has not been found. It could be a
+  budget write accepted while an array runs.
 - ``scan_count_saturation`` and ``repair_rate_top`` on the large build, in the long list, and
   ``repair_flow`` on the large coverage build, in CI, come within reach of the harness's 1,800 s
   wall-clock limit on a machine loaded about twice over.

@@ -103,7 +103,7 @@ An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``t
 - The synthesis tool also estimates the layout (wire lengths, the clock tree and the buffers that layout
   adds) and synthesizes against that. It gives one slack for the whole build.
 
-We sign off the RTL on the unit table, because the estimate leaves little margin (10 ps in the large
+We sign off the RTL on the unit table, because the estimate leaves little margin (9 ps in the large
 build and 49 ps in the small one) and cannot show which unit is short.
 
 RAM macros
@@ -154,13 +154,10 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from two runs of ``make synth-large`` and one of ``make synth-small``, with
-three threads and the macro mapping in the RAM wrappers. The second large run and the small run are of
-the current RTL. The first large run was made before the merge table's change described below, so the
-merge table's large figure comes from the second run alone. For every other unit the large columns
-give the worse of the two runs, and the column "large run" names it. Slacks are in ps, from the unit
-table. The redundancy analysis has no instance name of its own in the table, so its endpoints are
-counted as glue.
+The figures below come from two runs of ``make synth-large`` and one of ``make synth-small`` on the
+current RTL, with three threads and the macro mapping in the RAM wrappers. The two large runs gave the
+same netlist and the same figures. Slacks are in ps, from the unit table. The redundancy analysis has no
+instance name of its own in the table, so its endpoints are counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -168,98 +165,82 @@ counted as glue.
    * - unit
      - large slack
      - large failing / endpoints
-     - large run
      - small slack
      - small failing / endpoints
    * - framer
-     - -83.9
-     - 21 / 5,711
-     - second
-     - -12.8
-     - 2 / 5,711
+     - 105.3
+     - 0 / 5,707
+     - 157.9
+     - 0 / 5,707
    * - inject
-     - 440.9
+     - 295.6
      - 0 / 264
-     - first
-     - 862.5
+     - 783.7
      - 0 / 264
    * - merge
-     - 84.8
+     - 330.0
      - 0 / 1,538
-     - second
-     - 171.9
+     - 61.2
      - 0 / 1,536
    * - egress
-     - 149.3
+     - 107.9
      - 0 / 8,512
-     - first
-     - 164.9
+     - 117.8
      - 0 / 8,512
    * - root_ctrl
-     - 430.7
+     - 407.7
      - 0 / 816
-     - second
-     - 757.1
+     - 602.2
      - 0 / 706
    * - power_sched
-     - 490.9
+     - 511.7
      - 0 / 2,782
-     - second
-     - 918.5
+     - 863.2
      - 0 / 360
    * - repair_ctrl
-     - 108.2
+     - 44.7
      - 0 / 4,229
-     - second
-     - 308.3
+     - 210.1
      - 0 / 2,089
    * - tap
-     - 2,057.4
+     - 2,057.0
      - 0 / 171
-     - second
-     - 2,085.9
+     - 2,082.0
      - 0 / 171
    * - tap_bridge
-     - 1,002.0
-     - 0 / 758
-     - second
-     - 1,116.9
-     - 0 / 758
+     - 899.2
+     - 0 / 756
+     - 849.7
+     - 0 / 756
    * - ring_router
-     - 84.0
+     - 22.9
      - 0 / 31,083
-     - first
-     - 147.0
-     - 0 / 7,623
+     - -64.1
+     - 4 / 7,623
    * - node_ctrl
-     - 414.3
+     - 495.5
      - 0 / 53,087
-     - first
-     - 716.4
+     - 663.0
      - 0 / 13,259
    * - fail_capture
-     - 277.5
+     - 239.3
      - 0 / 70,912
-     - second
-     - 646.3
+     - 607.6
      - 0 / 11,452
    * - march_seq
-     - 132.3
+     - 235.2
      - 0 / 14,224
-     - second
-     - 623.9
+     - 667.3
      - 0 / 3,524
    * - mem_wrap
-     - 527.5
+     - 524.9
      - 0 / 93,712
-     - first
-     - 652.4
+     - 677.5
      - 0 / 37,744
    * - glue
-     - 44.8
-     - 0 / 62,351
-     - second
-     - 282.3
+     - -37.7
+     - 5 / 62,351
+     - 77.4
      - 0 / 26,338
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
@@ -268,49 +249,40 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
    :header-rows: 1
 
    * - figure
-     - large, first run
-     - large, second run
+     - large
      - small
    * - cells, registers and macros included
-     - 1,413,571
-     - 1,413,146
-     - 495,221
+     - 1,415,603
+     - 495,132
    * - registers
-     - 317,175
-     - 317,200
-     - 119,097
+     - 317,194
+     - 119,091
    * - macros
-     - 208
      - 208
      - 8
    * - area (um²)
-     - 649,836
-     - 649,798
-     - 97,349
+     - 649,949
+     - 97,342
    * - of which macros (um²)
-     - 449,474
      - 449,474
      - 26,831
    * - worst slack, unit table (ps)
-     - -29.5
-     - -83.9
-     - -12.8
+     - -37.7
+     - -64.1
    * - total negative slack, unit table (ps)
-     - -146.0
-     - -829.6
-     - -14.1
+     - -112.5
+     - -183.9
    * - worst slack, layout estimate (ps)
-     - 3
-     - 54
-     - 0
+     - 9
+     - 49
 
-Both builds miss setup in the unit table in the framer alone. The large build misses by 83.9 ps at 21
-endpoints in the second run and by 29.5 ps at 10 in the first, on paths from the parallel framer's
-header register and from the TAP inbound FIFO's read pointer to the CRC. The small build misses by 12.8
-ps at 2 endpoints, from the parallel framer's header register to its CRC. The memory wrapper, which
-missed by 43.2 ps before, has 527.5 ps. Synthesis's layout estimate meets the clock in both builds,
-with no margin left in the small one. The worst path of each unit is listed below for the large build,
-from the run named in the first table.
+Both builds miss setup in the unit table, each in one place. The large build misses by 37.7 ps at 5
+endpoints in the redundancy intake, on the one-clock update of the summary from the registered row of
+the intake's second stage (``stage_row``, which fans out to every row match of the table). The small
+build misses by 64.1 ps at 4 endpoints in the ring router, from the command buffer's forward index to
+its count of forwarded packets (depth 30). Neither unit changed since the runs in which they had 44.8 ps
+and 147.0 ps. Synthesis's layout estimate meets the clock in both builds. The worst path of each unit is
+listed below for the large build.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -321,82 +293,82 @@ from the run named in the first table.
      - start
      - end
    * - framer
-     - -83.9
-     - 14
-     - ``parallel_framer.header_word``
-     - ``parallel_framer.crc[30]``
+     - 105.3
+     - 13
+     - ``parallel_framer.staged[1]``
+     - ``parallel_framer.crc[5]``
    * - inject
-     - 440.9
-     - 18
-     - ``inject.a_flit[11]``
-     - ``inject.class_capture``
+     - 295.6
+     - 22
+     - ``inject.a_flit[12]``
+     - ``inject.lock_port``
    * - merge
-     - 84.8
-     - 24
-     - ``tap_framer.error_phase``
-     - ``merge.out_flit[11]``
+     - 330.0
+     - 18
+     - ``egress.state[0][0]``
+     - ``merge.out_flit[26]``
    * - egress
-     - 149.3
-     - 19
-     - ``egress.g_port[0].crc[0]``
-     - ``egress.g_port[0].buffer.storage[0][18]``
+     - 107.9
+     - 16
+     - ``egress.g_port[1].crc[0]``
+     - ``egress.g_port[1].buffer.storage[38][19]``
    * - root_ctrl
-     - 430.7
-     - 23
-     - ``tap_framer.error_phase``
-     - ``root_ctrl.out_flit[4]``
+     - 407.7
+     - 18
+     - ``egress.state[0][0]``
+     - ``root_ctrl.out_flit[3]``
    * - power_sched
-     - 490.9
+     - 511.7
      - 12
-     - ``root_ctrl.rank_write_index[2]``
-     - ``power_sched.g_beats[17].g_pair[56].lower_first``
+     - ``root_ctrl.rank_write``
+     - ``power_sched.g_beats[2].g_pair[13].lower_first``
    * - repair_ctrl
-     - 108.2
-     - 20
+     - 44.7
+     - 24
      - ``repair_ctrl.word_index[1]``
      - ``repair_ctrl.word_index[5]``
    * - tap
-     - 2,057.4
+     - 2,057.0
      - 4
-     - ``tap_bridge.outbound_fifo.storage[5][26]``
-     - ``tap.dr_shift[28]``
+     - ``tap_bridge.outbound_fifo.storage[5][4]``
+     - ``tap.dr_shift[6]``
    * - tap_bridge
-     - 1,002.0
+     - 899.2
      - 13
      - ``core_reset.chain[1]``
-     - ``tap_bridge.outbound_fifo.storage[0][0]``
+     - ``tap_bridge.outbound_fifo.storage[0][1]``
    * - ring_router
-     - 84.0
-     - 26
-     - ``g_node[5].node.router.cmd_buffer.forward_index[4]``
-     - ``g_node[5].node.router.cmd_buffer.forward_lead[5]``
+     - 22.9
+     - 25
+     - ``g_node[9].node.router.cmd_buffer.forward_index[4]``
+     - ``g_node[9].node.router.cmd_buffer.forward_lead[5]``
    * - node_ctrl
-     - 414.3
-     - 11
-     - ``g_node[12].node.ra_search.state[0]``
-     - ``g_node[12].node.ctrl.payload[800]``
-   * - fail_capture
-     - 277.5
-     - 14
-     - ``g_node[14].node.g_slice[0].wrapper.compare.cmp.main_fail``
-     - ``g_node[14].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
-   * - march_seq
-     - 132.3
-     - 21
-     - ``g_node[6].node.g_slice[2].sequencer.step[0]``
-     - ``g_node[6].node.g_slice[2].sequencer.pause_left[22]``
-   * - mem_wrap
-     - 527.5
+     - 495.5
      - 12
-     - ``g_node[3].node.g_slice[0].wrapper.request_valid``
-     - ``g_node[3].node.g_slice[0].wrapper.g_two_port.spare_ram.g_flops.memory[0][1]``
+     - ``g_node[11].node.ctrl.request_opcode[4]``
+     - ``g_node[11].node.ctrl.elements[260]``
+   * - fail_capture
+     - 239.3
+     - 14
+     - ``g_node[15].node.g_slice[1].wrapper.compare.cmp.main_fail``
+     - ``g_node[15].node.fail_capture.g_slot[1].slot.feedback.free_slots[3]``
+   * - march_seq
+     - 235.2
+     - 19
+     - ``g_node[10].node.g_slice[1].sequencer.op_index[0]``
+     - ``g_node[10].node.g_slice[1].sequencer.next_word[12]``
+   * - mem_wrap
+     - 524.9
+     - 12
+     - ``g_node[2].node.g_slice[1].wrapper.request_valid``
+     - ``g_node[2].node.g_slice[1].wrapper.g_two_port.spare_ram.g_flops.memory[1][46]``
    * - glue
-     - 44.8
-     - 21
-     - ``g_node[9].node.g_ra[1].intake.stage_row[0]``
-     - ``g_node[9].node.g_ra[1].intake.summary[243]``
+     - -37.7
+     - 23
+     - ``g_node[12].node.g_ra[2].intake.stage_row[0]``
+     - ``g_node[12].node.g_ra[2].intake.summary[163]``
 
-Six paths missed the clock in earlier runs and were fixed in the RTL.
+Seven paths missed the clock in earlier runs and were fixed in the RTL.
 
 - The redundancy intake of the 144-bit array decoded its 146-bit syndrome in one clock (-201.2 ps) and
   now takes two, ahead of the one-clock update of the summary.
@@ -413,27 +385,30 @@ Six paths missed the clock in earlier runs and were fixed in the RTL.
   through the spare-row CAM in one clock (-43.2 ps at 316 endpoints, depth 10). On latency-2 arrays
   the spare-row RAM now runs a clock behind the main RAM from registered CAM decisions, and its read
   data takes the place of the output register, so the read latency is unchanged.
+- The TAP framer's CRC took the word from the inbound FIFO's read pointer in the same clock (-29.1 ps,
+  and -83.9 ps in a later run from the parallel framer's header register). The CRC now runs on the
+  staged word a clock behind the input, and the CRC word is folded in as it arrives, so the framer
+  has 105.3 ps.
 
 A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
-unbuffered, or through adders and XOR trees that one run maps into slow chains. Between the two large
-runs above only the merge table changed, and the framer moved from -29.5 to -83.9 ps, the march
-sequencer from 346.3 to 132.3 ps and the redundancy intake (glue) from 123.2 to 44.8 ps. A slack
-within about 300 ps of zero is therefore not settled by one run. In the large build this holds for the
-redundancy intake's update of the summary (44.8 ps), the ring router (84.0 ps), the merge table's
-output register (84.8 ps), the repair controller (108.2 ps), the march sequencer (132.3 ps) and the
-egress (149.3 ps).
+unbuffered, or through adders and XOR trees that one run maps into slow chains. A slack within about
+300 ps of zero is therefore not settled by one RTL state. In the large build this holds for the ring
+router (22.9 ps), the repair controller (44.7 ps), the framer (105.3 ps) and the egress (107.9 ps), and
+in the small build for the merge table's output register (61.2 ps) and the redundancy intake (77.4 ps).
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,056 nets
-over the library's slew limit and 242 over its capacitance limit in the second large run (8,393 and
-236 in the first, 2,857 and 47 in the small build), all of them left to layout's buffering.
+Depth counts the cells after the launching register. The netlist before layout also has 8,291 nets
+over the library's slew limit and 245 over its capacitance limit in the large build (2,885 and 74 in
+the small build), all of them left to layout's buffering.
 
 Not yet run
 -----------
 
-- Hold, which synthesis does not time, and the fast corner. Both come with layout.
-- Layout and equivalence of the netlist with the RTL. The small build's netlist is simulated (see
-  the test plan), the large build's is not.
+- Hold, which synthesis does not time, and the fast corner, for the large build. Both come with
+  layout.
+- Layout of the large build, which is synthesized only. The small build is laid out whole, below.
+- Simulation of the large build's netlist. The small build's netlist is simulated (see the test
+  plan).
 - The macros at the slow corner, for which the PDK has no Liberty view.
 
 Layout
@@ -451,8 +426,9 @@ tools.
 Results
 ~~~~~~~
 
-One run of ``make pnr`` on the current RTL, on 3 cores of a shared and heavily loaded machine, routed
-the whole small build. Its figures, from the final report on the extracted parasitics, are:
+One run of ``make pnr``, on 3 cores of a shared and heavily loaded machine, routed the whole small
+build. It ran on the RTL before the latest changes to the framer, the TAP bridge, the march sequencer,
+the memory wrapper and the merge table, so its figures are not those of the current RTL. Its figures, from the final report on the extracted parasitics, are:
 
 .. list-table:: Small build after routing
    :header-rows: 1

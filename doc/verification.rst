@@ -395,11 +395,10 @@ longer holds it. Cover points are the labelled cover properties (``cp_*``) of th
 be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
 and the reason, and is then printed as a known miss.
 
-The figures below come from ``make test COVERAGE=1`` (5,217 checks passed and none failed, 151 of them in the
-top-level suite) and ``make coverage-report`` in one run of ``.ci/run`` on a clean clone. In that run
-one exclusion still named the sequencer's default arm by its old line number, so one other line was
-excluded in its place; the report was run again on the same data with the line corrected and the
-known misses below.
+The figures below come from ``make test COVERAGE=1`` (5,316 checks passed and 2 failed, 154 and 2 of
+them in the top-level suite) and ``make coverage-report`` in one run of ``.ci/run`` on a clean clone.
+The two failures are listed in the known issues. In that run the report also failed on four cover
+points, which are now listed as known misses with their reasons. The figures count them as missed.
 
 .. list-table::
    :header-rows: 1
@@ -410,18 +409,18 @@ known misses below.
      - cover points hit
      - known misses
    * - large
-     - 98.61% (779 of 790)
-     - 97.25% (1,451 of 1,492)
-     - 228 of 234
-     - 6
+     - 98.50% (786 of 798)
+     - 97.20% (1,456 of 1,498)
+     - 226 of 234
+     - 8
    * - small
-     - 98.86% (781 of 790)
-     - 97.65% (1,457 of 1,492)
-     - 232 of 234
-     - 2
+     - 99.00% (790 of 798)
+     - 97.66% (1,463 of 1,498)
+     - 231 of 234
+     - 3
 
-Three of the large build's known misses come from a test that runs on the large build only in the
-long list. The CI time is discussed in the known issues.
+Five of the large build's known misses come from tests that run on the large build only in the long
+list. The CI time is discussed in the known issues.
 
 Cover points
 ------------
@@ -508,9 +507,10 @@ bench serves both.
 Measured
 ~~~~~~~~
 
-The report of the run above counts 228 of the 234 points hit in the large build and 232 in the
+The report of the run above counts 226 of the 234 points hit in the large build and 231 in the
 small build. Every point missed in a build is listed with its reason in
 ``dv/coverage/known_misses.txt``. NOT_SUPPORTED is never produced, because every opcode that the
-framer accepts has an arm at the node and at the root, and no CI test puts a core reset in the TAP
-framer's reservation wait.
+framer accepts has an arm at the node and at the root. The framer holds its response state only when
+both response slots are full after a failed check, or for one clock after a header error, and no CI
+test puts a core reset there.
 

@@ -96,14 +96,17 @@ reached through [tools/](tools/README.rst), which also describes the simulator a
 | frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer-long` |
 | repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra-long` |
 | repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (320 of 320 repairable maps) | `make test-top-long` (`repair_rate_top`) |
-| scan load with MISR unload, large build | 95% of the payload bits | 97.11% with 512-bit chains; 64-bit chains missed at 94.99% (listed), limited by the framer's three clocks per packet. The scan unit's own bench gives 98.46% (`make test-scan`) | `make test-top-long` (`scan_efficiency`) |
+| scan load with MISR unload, large build | 95% of the payload bits | 95.66% with 64-bit chains and 97.50% with 512-bit chains. With a READ_STATUS from the TAP as often as it carries one, 93.16% with 64-bit chains and 97.45% with 512-bit chains (listed) | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
 | full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.7% at 4096 | `make test-top-long` (`full_run_bound`) |
-| setup at the slow corner, 2,353 ps | no negative slack | small build met by 6.6 ps in the unit table (layout estimate +7 ps); large build missed by 43.2 ps in the memory wrapper and 29.1 ps in the TAP framer (listed), layout estimate +64 ps, see doc/timing.rst | `make synth-large`, `make synth-small` |
-| line and branch coverage of the RTL over the benches and the top-level CI list | 90% of lines and of branches in each build | large 98.61% of lines and 97.25% of branches, small 98.86% and 97.65%; cover points 228 and 232 of 234, the rest listed | `make coverage` |
+| setup at the slow corner, 2,353 ps, synthesis | no negative slack | large build missed by 37.7 ps in the redundancy intake, small build by 64.1 ps in the ring router (listed); layout estimates +9 ps and +49 ps, see doc/timing.rst | `make synth-large`, `make synth-small` |
+| layout of the small build whole, 2,353 ps and 20,000 ps at the slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | every net routed, 0 DRC violations, hold +15.38 ps (slow) and +13.03 ps (fast), setup +1,001.07 ps (fast), setup missed by 91.36 ps at the slow corner, equal to the synthesized netlist but not proved equal to the RTL (listed) | `make pnr` |
+| line and branch coverage of the RTL over the benches and the top-level CI list | 90% of lines and of branches in each build | large 98.50% of lines and 97.20% of branches, small 99.00% and 97.66%; cover points 226 and 231 of 234 hit, the rest listed as known misses | `make coverage` |
 
-The top-level repair rate, scan efficiency and full-run figures were measured on the current RTL by
-running those entries of the long list on the large build with a wall-clock limit of 3,600 s. The
-rest of the long list last ran before the latest changes to the scan unit, the asynchronous FIFO and
-the merge table.
+The scan figures were measured on the current RTL. The top-level repair rate and the full-run figures
+come from the long list on the RTL before the latest changes to the framer, the TAP bridge, the march
+sequencer, the memory wrapper and the merge table, and the layout figures from one run of
+`make pnr` on that RTL, so neither has been measured on the current RTL. Layout runs on the small
+build whole, which holds every unit and a slot built from SRAM macros; the large build is synthesized
+and timed only.
 
 The known issues are in [doc/known_issues.rst](doc/known_issues.rst).
