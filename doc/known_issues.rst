@@ -10,11 +10,10 @@ Sign-off not complete
 
 - ``make pnr`` lays out the small build whole. Its one run so far, on the RTL before the latest
   changes to the framer, the TAP bridge, the sequencer, the memory wrapper and the merge table, routed
-  every net with no router DRC
-  violation and met hold at both corners (+15.38 ps at ``WC``, +13.03 ps at ``BC``) and setup at
+  every net with no router DRC violation and met hold at both corners (+15.38 ps at ``WC``, +13.03 ps at ``BC``) and setup at
   ``BC`` (+1,001.07 ps), but missed setup at ``WC`` by 91.36 ps. The failing paths run from the
-  functional write data inputs (``func_write_data``) into the flop RAM of slot 0. Layout put about 20
-  hold buffers on each such input, because the ports' 40 ps minimum input delay is measured from the
+  functional write data inputs (``func_write_data``) into the flop RAM of slot 0. Layout put hold buffers
+  on these inputs (about 20 on the worst path), because the ports' 40 ps minimum input delay is measured from the
   ideal clock while the clock reaches the flops behind them 418 to 681 ps later. Setup had 0.10 ps
   left before detailed routing. The fix belongs in the port budget or in a register at the wrapper's
   functional inputs, and neither has been made.
