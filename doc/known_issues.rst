@@ -55,8 +55,8 @@ Targets
   ps) are also within the run-to-run spread in the large build.
 - The last ``.ci/run`` on a clean clone ran on 8 cores that synthesis of both builds, a gate-level run
   and long top-level tests shared with it. Its test stage took 3,730 s of wall time and 22,384 s of
-  processor time, and its proofs 2,162 s beside them, against the aim of half an hour for the whole
-  run. In that run ``repair_flow`` on the large coverage build used 1,146 s of processor time and
+  processor time, its proofs 2,162 s beside them, and the mutants, every row killed or proved, 1,982 s
+  and 8,212 s after them, against the aim of half an hour for the whole run. In that run ``repair_flow`` on the large coverage build used 1,146 s of processor time and
   reached the harness's wall-clock guard of 1,800 s, which is now 3,600 s, ``random_traffic`` failed
   (listed below), and the coverage report missed four cover points that are now listed as known
   misses. The run has not been repeated on a quiet machine. On 2 cores, where the stages run in turn,
