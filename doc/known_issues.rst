@@ -99,10 +99,15 @@ Proofs
 Mutants
 -------
 
-- M13 and M14 (``if (!!trst_n)``), M26 (a generate loop one entry too long) and M40 (a negated
-  elaboration check) left the table because slang, and for M40 also synthesis, refuse them. The draw
-  now removes a leading negation instead of doubling it. The lines of M21, M33 and M10 are gone after
-  the scan staging change, the scan engine change and the FIFO handshake change. No row is waived.
+- Two rows are waived, M51 and M52. They carry the faults of M26 (a generate loop one entry too long)
+  and M40 (a negated elaboration check), which had left the table because slang, and for M40 also
+  synthesis, refuse them. Both survived every test while they could still be built by the simulator
+  alone, and they are back as waived rows because neither a test nor a proof can take a design that
+  does not elaborate.
+- M13 and M14 (``if (!!trst_n)``) left the table because slang does not parse them. They were killed
+  when they last ran. The draw now removes a leading negation instead of doubling it. The lines of
+  M21, M33 and M10 are gone after the scan staging change, the scan engine change and the FIFO
+  handshake change.
 
 Tests
 -----

@@ -337,9 +337,21 @@ synthesis read must first elaborate for both builds. A copy that either refuses 
 build error is no kill, nor is a wall-clock limit or a known failure. The top-level suite stops at its
 first failing test. A row whose test is ``eqy`` runs its proofs in ``dv/mutants/eqy`` (a SymbiYosys
 miter of the original against the mutant copy from reset, every output and register compared, closed
-by induction) and counts as proved equivalent only when every proof passes. CI runs every row, and no
-row is waived. Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is
-overwritten before anything reads it.
+by induction) and counts as proved equivalent only when every proof passes. CI runs every row of the
+table and prints the number killed, proved equivalent, waived and failed.
+
+- Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
+  anything reads it.
+- Two rows are waived, the most the table allows, with their reasons in ``dv/mutants/waivers.tsv``.
+  They put back two faults that had left the table because they do not build: M51 runs the power
+  scheduler's pick loop one array past the end, as M26 did to the loop that held that job before
+  the pick was rewritten, and M52 negates the router's check on its response buffer size, as M40
+  did. Both still fail elaboration in every build, so no test or proof can take them, and the runner
+  counts such a row only when the waiver table names it.
+- Every other row is killed by its test.
+- Rows whose line is gone (M10, M21, M33) and rows that no build reads (M13 and M14, where slang
+  does not parse the doubled negation of ``if (!!trst_n)``) are out of the table. M13 and M14 were
+  killed in the runs before the runner checked that slang reads each copy.
 
 Sign-off simulation
 -------------------

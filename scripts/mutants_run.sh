@@ -31,6 +31,16 @@ declare -A quick=(
   [top-small]=""
 )
 
+# A mutant that survives its test or does not build counts only when the waiver table names it
+uncaught() {
+  local work=$1 id=$2 outcome=$3
+  if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
+    echo "waived $id: $(grep "^$id"$'\t' "$waivers" | cut -f2) (${outcome%% *})" >"$work/result"
+  else
+    echo "$outcome" >"$work/result"
+  fi
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work="$build/$id"
@@ -58,14 +68,12 @@ run_one() {
   for build_name in "${builds[@]}"; do
     if ! (cd "$work/src" && $slang --quiet -f "rtl/tmb_$build_name.f" -f rtl/sva/sva.f --top tmb_top) \
       >>"$work/elab.log" 2>&1; then
-      echo "broken $id: does not elaborate ($file:$line, $build_name build), see $work/elab.log" \
-        >"$work/result"
+      uncaught "$work" "$id" "broken $id: does not elaborate ($file:$line, $build_name build), see $work/elab.log"
       return
     fi
     if ! make -C "$work/src" --no-print-directory BUILD="$work/build" "elab-$build_name" \
       >>"$work/elab.log" 2>&1; then
-      echo "broken $id: synthesis does not read it ($file:$line, $build_name build), see $work/elab.log" \
-        >"$work/result"
+      uncaught "$work" "$id" "broken $id: synthesis does not read it ($file:$line, $build_name build), see $work/elab.log"
       return
     fi
   done
@@ -83,11 +91,7 @@ run_one() {
   if [ "$outcome" -eq 2 ]; then
     echo "undecided $id: a wall-clock limit ended a test, which is no kill ($file:$line)" >"$work/result"
   elif [ "$outcome" -eq 0 ]; then
-    if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-      echo "waived $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)" >"$work/result"
-    else
-      echo "survived $id: $file:$line ($test)" >"$work/result"
-    fi
+    uncaught "$work" "$id" "survived $id: $file:$line ($test)"
   else
     echo "killed $id: by $test$(grep -m 1 -E '^FAIL ' "$work/test.log" | sed 's/^FAIL / (/; s/$/)/')" \
       >"$work/result"
@@ -198,12 +202,16 @@ done <"$table"
 wait
 
 killed=0
+proved=0
+waived=0
 failed=0
 for id in "${selected[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "broken $id: no result")
   echo "$result"
   case "$result" in
-    killed* | waived* | "proved equivalent"*) killed=$((killed + 1)) ;;
+    killed*) killed=$((killed + 1)) ;;
+    "proved equivalent"*) proved=$((proved + 1)) ;;
+    waived*) waived=$((waived + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done
@@ -221,5 +229,13 @@ for id in "${selected[@]}"; do
       ;;
   esac
 done
-echo "mutants: $killed passed, $failed failed"
+# The whole table allows two waivers
+waiver_rows=0
+[ -f "$waivers" ] && waiver_rows=$(grep -c -v '^id'$'\t' "$waivers")
+if [ "$waiver_rows" -gt 2 ]; then
+  echo "FAILED the waiver table has $waiver_rows rows, at most 2 are allowed"
+  failed=$((failed + 1))
+fi
+echo "mutants: ${#selected[@]} rows run, $killed killed, $proved proved equivalent, $waived waived, $failed failed"
+echo "mutants: $((killed + proved + waived)) passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -69,7 +69,7 @@ make elab      # synthesis read of both builds: no latch, loop, undriven or mult
 make test      # unit benches, reference-model checks and the top-level suite
 make coverage  # the same tests on coverage builds, then line, branch and cover-point figures per build
 make formal    # the short list of formal proofs
-make mutants   # every row of the mutant table against its test or its equivalence proof
+make mutants   # every row of the mutant table against its test, its equivalence proof or its waiver
 make model     # protocol models (outside CI)
 make test-top-long  # long top-level runs that measure the targets (outside CI)
 make test-framer-long  # frame lock on 100,000 corrupted packets per port (outside CI)
