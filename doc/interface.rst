@@ -142,10 +142,19 @@ are not.
 ``port_out_valid`` is also low from that clock edge while ``rst_n`` stays low, so a response that was
 leaving the parallel port is cut off and the host drops the partial packet. ``scan_clk`` gives no rising
 edge after that clock edge while ``rst_n`` stays low. A shift or capture in progress is cut off, and the
-chains, which are outside the block, keep what they hold. ``boot_done``, ``boot_error``, ``irq_done``
-and ``irq_fail`` are low while the core is in reset, and ``boot_done`` and ``boot_error`` stay low until
-boot ends. ``tdo`` and ``tdo_enable`` do not depend on ``rst_n``, and the functional ports are described
-under Top-level ports. After a core reset and boot the block is in this state:
+chains, which are outside the block, keep what they hold. ``scan_enable`` and ``scan_in`` are low from
+the same edge. ``boot_done``, ``boot_error``, ``irq_done``, ``irq_fail`` and every ``test_active`` bit are
+low while the core is in reset, and ``boot_done`` and ``boot_error`` stay low until boot ends.
+``fuse_clk``, ``fuse_select`` and ``fuse_data_out`` are low from that clock edge while ``rst_n`` stays
+low, so ``fuse_clk`` gives no rising edge and a fuse transaction in progress ends there (see Repair chain
+and fuses). ``tdo`` and ``tdo_enable`` do not depend on ``rst_n``, and the functional ports are described
+under Top-level ports.
+
+The TAP reset (``trst_n`` or Test-Logic-Reset) does not act on the parallel port, the array, scan,
+fuse or status pins. It acts only on the TAP, the TAP port's framer and the TAP's responses, as the
+table above gives.
+
+After a core reset and boot the block is in this state:
 
 - every array is IDLE with an empty fail FIFO, zero counters, no stop cause or stop point and a
   redundancy result of not run,
@@ -245,6 +254,25 @@ last name is ``main_ram`` or ``spare_ram``.
 While ``test_active`` is high, functional reads return zero and functional writes are ignored. Address
 bits above the array's address width and data bits above its width are ignored on inputs and zero on
 outputs.
+
+``test_active`` of an array is high exactly while the array is WAITING, RUNNING, STOPPING or STOPPED.
+It rises in the clock in which an accepted START moves the array to WAITING, and falls in the clock in
+which the array enters DONE, or returns from STOPPED to IDLE on CLEAR_STATUS. Every test operation has
+left the wrapper by then. ``func_read_data`` is zero in every clock in which ``test_active`` is high, so
+a read presented within the read latency before it rises returns zero. After ``test_active`` falls,
+``func_read_data`` is not defined until the first functional read has returned its data.
+
+A functional read's data stays on ``func_read_data`` until the next functional read of the array, as
+long as ``test_active`` and the array's repair register do not change. The repair register can change
+while functional traffic goes on. WRITE_REPAIR and APPLY_RA change one array's register in one clock
+before the node answers, and a chain update (CHAIN_LOAD, FUSE_BOOT and boot) changes the registers of
+node n in one clock, n + 1 clocks after the root drives it. A functional write uses the register in
+force in the clock in which it is presented, so a write in the clock of a change still goes where the
+old value points. A functional read is defined only when the register does not change from the clock
+in which the read is presented until its data has been taken. Data written under one register value and
+read under another comes from the cells that the new value selects, so a row or column that the change
+adds or removes does not return the data written. Writes made during a core reset and boot are no
+exception, since they use a zero register until boot loads the chain.
 
 Functional reads and writes go on while the core is in reset and keep their read latency. The reset
 clears the repair registers in its first clock, so a functional write in that clock still goes where the
@@ -1215,6 +1243,13 @@ SCAN_CONFIG payload word 0 holds the chain length in vectors (bits 15:0), the ca
 compare mask, 1 comparing that chain. In compare mode every shift vector is followed by an expected
 vector of the same size. SCAN_READ returns the node's unload report, given under Unload.
 
+SCAN_CONFIG does not wait for scan data injected before it, and it discards nothing that is staged.
+The node takes the new settings in the clock after it executes the command. A packet that is staged
+and has not started to shift is shifted under the new settings. A packet whose shift is under way at
+that clock takes its remaining steps under the new mode and mask, so which of its vectors reach the
+chains and its unload are not defined. A host that changes the settings sends SCAN_CONFIG when no earlier
+scan data is staged, for example after a SCAN_CAPTURE has been answered with no scan data sent since.
+
 Capture
 """""""
 
@@ -1349,6 +1384,17 @@ the root. READ_COUNTERS takes all its words in the clock in which the root contr
 clock after its last word reaches the root controller, so a count made later appears in the next read.
 A READ_COUNTERS packet counts itself among the accepted packets of its port.
 
+SET_IDLE writes both ports' settings at once, in the clock after its last word reaches the root
+controller. A packet under way on either port is judged by the new limit and enables from the next
+clock, and the idle clocks it has already waited still count, so a packet whose gap is already past a
+new, lower limit is given up in the next clock in which its framer could take a word. A SET_IDLE
+refused with PARAM_ERROR changes nothing.
+
+SET_RANKS writes each payload word's ranks as the word reaches the root controller, and the scheduler
+picks with a new rank from the second clock after its word arrives. The new ranks apply to arrays
+already waiting as well as to later starts, and a grant already made stands. A pick made while the
+payload arrives can see some ranks new and some old. A SET_RANKS of the wrong length changes no rank.
+
 Power
 -----
 
@@ -1424,6 +1470,12 @@ drives read bit j after rising edge 9 + j, and the controller samples it before 
 Program bit j is sampled at rising edge 9 + j, and ``fuse_busy`` rises at edge 47 and stays high while
 the word is programmed. ``fuse_select`` stays low for at least one rising edge between transactions. A
 program whose ``fuse_busy`` stays high for 65,536 ``fuse_clk`` periods ends the command with FUSE_ERROR.
+
+A core reset ends a transaction at once. ``fuse_clk``, ``fuse_select`` and ``fuse_data_out`` are low
+from the second rising edge of ``clk`` after ``rst_n`` falls until the reset is released, so the macro sees ``fuse_select`` low at its next rising edge. After the release ``fuse_clk``
+starts low and boot begins a read. A FUSE_PROGRAM cut off by a core reset has no response. The words it
+had programmed stay programmed, and a word whose 39 bits the macro had not all taken is not programmed
+by the controller. The TAP reset does not act on the fuse pins.
 
 Root copy and commands
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1529,17 +1581,24 @@ responses by shifting words with in_valid 0.
    * - 2
      - PACKET ready: bit 0 is set and neither TAP FIFO is being cleared
    * - 3
-     - some array is running
+     - some array is RUNNING or STOPPING
    * - 4
-     - some array has failed
+     - some array has had a failing read since its last START or CLEAR_STATUS (as ``irq_fail``)
    * - 5
-     - some array is done
+     - some array is DONE (as ``irq_done``)
+   * - 7:6
+     - zero
    * - 15:8
-     - TAP port error count (sum of the TAP framer's error counters, saturating at 255)
+     - TAP port errors: the sum of the TAP port's ``crc_errors``, ``header_errors``, ``seq_errors``,
+       ``duplicates``, ``addr_errors`` and ``timeouts``, saturating at 255
    * - 23:16
      - response words waiting for the TAP (saturating at 255)
    * - 31:24
      - zero
+
+The error sum in bits 15:8 leaves out ``accepted``, ``hunt_discards``, ``reset_drops`` and
+``stale_drops``. It follows the 16-bit counters that READ_COUNTERS returns, so it is cleared only by
+the core reset and keeps its value through a TAP reset.
 
 Capture rules
 ~~~~~~~~~~~~~
@@ -1622,6 +1681,15 @@ Where requests meet
    * - SCAN_CONFIG or SCAN_READ and scan data injected after it
      - the scan data is not delivered to the node's scan unit until the command has been answered
        there (see Unload for what SCAN_READ reports)
+   * - SCAN_CONFIG and scan data injected before it
+     - the data is kept. Packets that have not started to shift use the new settings, and the unload of
+       a packet shifting when the settings change is not defined (see Scan)
+   * - SET_IDLE and a packet under way on either port
+     - the packet is judged by the new settings from the clock after the root executes SET_IDLE, with
+       the gap it has already waited counted
+   * - SET_RANKS and waiting arrays
+     - waiting arrays are picked by the new ranks word by word as the payload arrives. Grants already
+       made stand
    * - a TAP reset and a running test
      - the test is untouched. Responses to TAP commands still in flight are dropped
    * - a TAP reset and a TAP command that has started to leave the framer
@@ -1634,6 +1702,12 @@ Where requests meet
      - the write is done and the read is dropped; the read data keeps its previous value
    * - a functional read and write of one address of a 1R1W array in one clock
      - the read returns the old value
+   * - a functional access and a change of the array's repair register
+     - a write uses the register of the clock in which it is presented. A read is defined only when the
+       register does not change until its data has been taken (see Top-level ports)
+   * - a core reset and a fuse transaction
+     - the transaction ends at once. A FUSE_PROGRAM cut off has no response, and words it had not
+       started to program stay unprogrammed
 
 March C- cycle budget
 ---------------------
