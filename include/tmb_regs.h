@@ -54,6 +54,7 @@ static inline uint32_t tmb_command(uint32_t opcode, uint32_t length, uint32_t se
 #define TMB_FLAGS_REFUSED_SHIFT 4
 #define TMB_MERGED_RESPONDERS_MASK 0xFFFFu
 #define TMB_MERGED_ERRORS_SHIFT 16
+#define TMB_MERGED_WORDS 3u
 
 /* OPCODES */
 enum tmb_opcode {
@@ -179,9 +180,11 @@ enum tmb_background {
 #define TMB_BP_ELEMENT_SHIFT 16 /* vector form, word 1 */
 #define TMB_BP_WORDS_ROW 3u
 #define TMB_BP_WORDS_DATA 13u
+#define TMB_CLEAR_BP_MASK 0x3u
 
 /* READ_STATUS */
 #define TMB_READ_STATUS_SLOT_WORDS 5u
+#define TMB_NODE_NUMBER_MASK 0xFFu
 #define TMB_NODE_CONFIGURED (1u << 8)
 #define TMB_NODE_BUDGET_SHIFT 16
 #define TMB_SLOT_STATE_MASK 7u
@@ -193,6 +196,7 @@ enum tmb_background {
 #define TMB_SLOT_OCCUPANCY_SHIFT 12
 #define TMB_SLOT_STOP_ELEMENT_SHIFT 16
 #define TMB_SLOT_STOP_OP_SHIFT 20
+#define TMB_SLOT_STOP_ROW_MASK 0xFFFu /* word 2 + 5s */
 #define TMB_SLOT_DROPPED_SHIFT 16 /* word 2 + 5s */
 
 /* FAIL RECORDS */
@@ -209,6 +213,7 @@ enum tmb_background {
 /* READ_FAIL payload and response word 0 */
 #define TMB_FAIL_ACK_MASK 0xFu
 #define TMB_FAIL_MAX_SHIFT 4
+#define TMB_FAIL_MAX_MASK 0xFu /* 0 asks for 8 */
 #define TMB_FAIL_COUNT_MASK 0xFu
 #define TMB_FAIL_LEFT_SHIFT 4
 #define TMB_FAIL_DROPPED_SHIFT 8
@@ -234,9 +239,12 @@ enum tmb_ra_result { TMB_RA_NOT_RUN = 0, TMB_RA_NO_FAILS = 1, TMB_RA_REPAIRED = 
 /* SCAN_CONFIG word 0 and SCAN_READ */
 #define TMB_SCAN_LENGTH_MASK 0xFFFFu
 #define TMB_SCAN_PULSES_SHIFT 16
+#define TMB_SCAN_PULSES_MASK 0xFu
 #define TMB_SCAN_COMPARE (1u << 20)
 #define TMB_SCAN_MISR_TAPS 0x00400007u
+#define TMB_SCAN_COMPARE_MASK_MASK 0xFFu /* word 1 */
 #define TMB_SCAN_COMPARE_FAILED (1u << 31)
+#define TMB_SCAN_COUNT_MASK 0xFFFFu
 
 /* IDLE LIMIT (SET_IDLE word) */
 #define TMB_IDLE_LIMIT_MASK 0xFFFFFu
@@ -257,6 +265,16 @@ enum tmb_counter {
   TMB_COUNTER_RESET_DROPS = 8
 };
 #define TMB_COUNTERS_PER_PORT 9u
+#define TMB_COUNTER_STALE_DROPS_WORD 18u /* parallel port, then the TAP port */
+#define TMB_COUNTER_WORDS 20u
+
+/* ROOT_STATUS */
+#define TMB_ROOT_BOOT_DONE (1u << 0) /* word 0 */
+#define TMB_ROOT_BOOT_ERROR (1u << 1)
+#define TMB_ROOT_NODES_MASK 0xFFu /* word 1 */
+#define TMB_ROOT_ARRAYS_SHIFT 8
+#define TMB_ROOT_CHAINS_SHIFT 16
+#define TMB_ROOT_MERGE_ENTRIES_MASK 0xFu /* word 3 */
 
 /* FUSES */
 #define TMB_FUSE_SIGNATURE_MAGIC 0xA5u
@@ -266,6 +284,12 @@ enum tmb_counter {
 #define TMB_FUSE_MAGIC_SHIFT 24
 #define TMB_FUSE_ENTRY_ARRAY_SHIFT 26
 #define TMB_FUSE_ENTRY_ROW1_SHIFT 13
+#define TMB_FUSE_ENTRY_COL1_SHIFT 9
+#define TMB_FUSE_COUNT_MASK 0xFFu
+#define TMB_FUSE_MAX_ENTRIES 15u
+#define TMB_FUSE_WORDS 64u
+#define TMB_FUSE_ADDRESS_MASK 0x3Fu
+#define TMB_FUSE_CHECK_MASK 0x7Fu /* FUSE_READ word 1 */
 #define TMB_FUSE_CORRECTED_SHIFT 8 /* FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT word 0 */
 #define TMB_FUSE_COPY_B_SHIFT 16
 
