@@ -3,9 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan followed. Every case below was found to hold for the plan
-as first written, and the plan was fixed. The table names the test or run that exercises each case and
-whether it runs today. Tests are top-level tests of ``make test`` unless a bench, a proof or the long
-list (``make test-top-long``) is named.
+as first written, and the plan was fixed. The table names the test or run that exercises each case.
+Tests are top-level tests of ``make test`` unless a bench, a proof or the long list
+(``make test-top-long``) is named. Every named test and bench passed in the last CI run on the current
+RTL unless its row says otherwise. A long-list test has passed on the current RTL only where its row
+says so.
 
 First review
 ------------
@@ -98,7 +100,9 @@ First review
      - Lowering the budget below a waiting array's weight strands it.
      - minor
      - Such a budget write is refused.
-     - ``budget_refused``
+     - ``budget_refused``. ``random_traffic`` (seed 1, small build) fails on two SET_BUDGET writes that
+       the RTL accepts where the model refuses them. Whether the RTL accepted a budget below a started
+       array's weight has not been found
    * - L7
      - A two-stage scheduler grants one array twice or overspends.
      - minor
@@ -134,18 +138,21 @@ First review
      - Greedy longest-first misses 110% where a better packing exists.
      - serious
      - Programmable ranks from the model's packing.
-     - ``full_run_bound`` (long list, large build)
+     - ``full_run_bound`` (long list, large build). It last passed on the RTL before the latest changes
+       to the framer, the TAP bridge, the sequencer, the memory wrapper and the merge table, and has
+       not run on the current RTL
    * - B5
      - Fit check, pick and subtract do not fit one clock, and a naive pipeline overspends.
      - serious
      - A grant every two clocks against the budget net of the grant in flight.
      - power scheduler checker; proof ``power_sched:budget`` on an 8-array proof build (the 16-array
-       induction does not finish); ``power_budget``; synthesis timing of the scheduler in both builds
+       induction does not finish); ``power_budget``; synthesis timing of the scheduler, which meets the
+       clock in both builds (``make synth-large``, ``make synth-small``)
    * - B6
      - Compare-mode unload uses about half the bus.
      - minor
      - The 95% target is for MISR unload. The compare-mode figure is documented.
-     - ``scan_efficiency`` (long list, MISR unload), both chain sets above 95%.
+     - ``scan_efficiency`` (long list, MISR unload, current RTL), both chain sets above 95%.
        ``scan_efficiency_status_reads`` does not pass: with READ_STATUS from the TAP the 64-bit set
        misses the target (listed). Compare mode is not measured
 
@@ -195,7 +202,7 @@ Second review
      - Scan packets after SCAN_CAPTURE pass the waiting capture, carry a capture count and are staged
        until the strobe. The capture waits only for the scan packets ahead of it.
      - ring protocol model (``CAPTURE_TAG``); scan bench ``staging``; injection bench;
-       ``scan_overlap``; ``scan_efficiency`` (long list)
+       ``scan_overlap``; ``scan_efficiency`` (long list, current RTL)
    * - R6
      - After a reset, sequence 255 is answered as a duplicate of a packet that never ran.
      - serious
