@@ -29,6 +29,9 @@ Sign-off not complete
   with every control output known and boot done (``make gate-small``, see tools/README.rst). The
   large build's netlist has not been simulated. At gate level the harness cannot find the RAMs by
   their hierarchy, so fault-injection tests do not run there, and the bound checkers are absent.
+- The SRAM macros have Liberty views at one typical corner only, so paths through them are not timed
+  at the slow corner. The large build is timed at the slow corner by synthesis alone. Its hold and
+  its fast corner have not been checked, because only the small build is laid out.
 - Synthesis turns some register bits into constants, among them registers without a reset that it
   assumes to start at that value. The X check runs on the netlist as synthesized, so it cannot see
   whether those registers would start unknown in silicon.
@@ -51,8 +54,10 @@ Targets
   the clock in both builds (9 ps and 49 ps). The intake's syndrome decode already runs in two stages
   ahead of the update, and the update is one read-modify-write so that back-to-back fails on one row
   or column need no forwarding. Replicating the row register or splitting the row match across the
-  second decode stage has not been tried. The ring router (22.9 ps) and the repair controller (44.7
-  ps) are also within the run-to-run spread in the large build.
+  second decode stage has not been tried. A slack within about 300 ps of zero is not settled by one
+  RTL state, and that holds in the large build for the ring router (22.9 ps), the repair controller
+  (44.7 ps), the framer (105.3 ps) and the egress (107.9 ps), and in the small build for the merge
+  table (61.2 ps) and the redundancy intake (77.4 ps).
 - The last ``.ci/run`` on a clean clone ran on 8 cores that synthesis of both builds, a gate-level run
   and long top-level tests shared with it. Its test stage took 3,730 s of wall time and 22,384 s of
   processor time, its proofs 2,162 s beside them, and the mutants, every row killed or proved, 1,982 s
@@ -73,7 +78,7 @@ Proofs
 
 - ``framer:deep`` is bounded at 12 clocks; depth 13 was undecided after 17 minutes.
 - The merge table's answer is proved to depth 18 only, with no induction (``merge:deep``). One run
-  by hand reached depth 20 in 35 minutes and stopped at its limit in step 20.
+  by hand passed every step up to 19 in 35 minutes and reached its 50-minute limit in step 20.
 - The ring router's command path (delivered or forwarded once, in order and unchanged) is bounded: 12
   clocks in CI, 15 in the long list, and 16 in a proof build with an 8-word buffer that fills and wraps
   within the depth. The scan tail order is bounded to 17 clocks in CI and 20 in the long list.
@@ -94,7 +99,12 @@ Proofs
   ``ring_router:tails_deep`` passed, and a run of the merge table's deep proof by hand passed beyond
   depth 18.
 - The power scheduler's budget and wait proofs run on an 8-array proof build. The 16-array induction
-  did not finish in 300 s, with either induction or abc pdr.
+  did not finish in 300 s, with either induction or abc pdr. Rank writes are free in the budget and
+  grant proofs, so the pick order is checked only in simulation, and the wait bound holds for a lone
+  waiter only.
+- The framer proof runs the parallel port only. The TAP port's framer is checked in simulation by the
+  framer checker's reference parse.
+- The fail slot, framer, merge, grant and wait proofs have not been run against a planted fault.
 
 Mutants
 -------
@@ -134,6 +144,15 @@ Tests
   the random traffic. The model bridge judges an answer against the model's state when the answer
   arrives, which these ordering rules make safe, and in production mode the records that a fail read
   during a run returns depend on when it is read, so the model does not predict them.
+- These rules of the specification have no test: the clocks on which ``test_active`` rises and falls
+  (the slice bench checks its level while a test runs, when stopped, at DONE and in reset, and
+  ``functional_repaired`` that it rises after START and falls after DONE), a
+  functional read presented within the read latency before ``test_active`` rises, a functional
+  access in the clock of a repair register change, functional writes during boot, the fuse pins in
+  a core reset and a FUSE_PROGRAM cut off by one, SET_IDLE against a packet under way, SET_RANKS
+  while arrays wait, and STATUS bits 3 to 5 and 15:8 while they are non-zero. SCAN_CONFIG against
+  staged scan data is exercised only by ``scan_resets``, which sends an unload setting right behind
+  a load in MISR mode. A mode change while a packet shifts is not exercised.
 - The root's PARAM_ERROR for a payload on CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY and
   FUSE_BOOT cannot be reached from the ports, because their payload limit is zero and the header check
   answers HEADER_ERROR first. The root bench does not send such a packet either.
@@ -163,10 +182,17 @@ Weaknesses found by reading or by probes
 - The ring protocol model took 212 s (4,853,896 states) against its 300 s limit, and earlier runs
   took up to 279 s on a loaded machine.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted.
-  Counted up to that packet's CRC word instead, the parallel port reaches 99.654% within 520 words.
-- The specification does not yet say in which array states ``test_active`` is high or on which clocks
-  it changes, what a functional access sees in the clock in which WRITE_REPAIR, APPLY_RA, a chain
-  update or FUSE_BOOT changes a repair register, what the fuse pins do when a core reset cuts a
-  FUSE_PROGRAM short, whether SET_RANKS applies to arrays already waiting and SET_IDLE to a packet
-  already under way, and what SCAN_CONFIG does to scan data of an earlier configuration still staged
-  at a node. Which of the TAP framer's counters STATUS bits 15:8 sum is not stated either.
+  Counted up to that packet's CRC word instead, the parallel port reaches 99.654% within 520 words,
+  which is below the target of 99.9%.
+- A functional read steers its spare columns by the repair register in force when its data is on
+  ``func_read_data``, while its spare row was chosen by the register in force when it was presented.
+  A read across a change of the register (WRITE_REPAIR, APPLY_RA, a chain update or boot) can
+  therefore return data mixed from two repairs, and ``func_read_data`` changes with the register
+  between reads. The specification leaves such a read undefined.
+- After a core reset the fuse controller starts boot's first read without waiting for ``fuse_busy`` to
+  fall. A core reset while the macro programs a word therefore starts a read while the macro is
+  busy. The testbench's macro model then counts a protocol error and ignores the read's header. No
+  test resets the core during FUSE_PROGRAM.
+- Ranks from SET_RANKS are written word by word as the payload reaches the root, so a grant made
+  while the payload arrives can follow a mix of old and new ranks. Only the order of grants is
+  affected, never the budget.
