@@ -182,8 +182,9 @@ Weaknesses found by reading or by probes
 - The ring protocol model took 212 s (4,853,896 states) against its 300 s limit, and earlier runs
   took up to 279 s on a loaded machine.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted.
-  Counted up to that packet's CRC word instead, the parallel port reaches 99.654% within 520 words,
-  which is below the target of 99.9%.
+  Counted up to that packet's CRC word instead, the parallel port reaches 99.654% within 520 words
+  (worst 754 words), which is below the target of 99.9%. The TAP port reaches 100.000% either way
+  (``make test-framer-long`` on the current RTL).
 - A functional read steers its spare columns by the repair register in force when its data is on
   ``func_read_data``, while its spare row was chosen by the register in force when it was presented.
   A read across a change of the register (WRITE_REPAIR, APPLY_RA, a chain update or boot) can
