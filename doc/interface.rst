@@ -1472,10 +1472,10 @@ the word is programmed. ``fuse_select`` stays low for at least one rising edge b
 program whose ``fuse_busy`` stays high for 65,536 ``fuse_clk`` periods ends the command with FUSE_ERROR.
 
 A core reset ends a transaction at once. ``fuse_clk``, ``fuse_select`` and ``fuse_data_out`` are low
-from the second rising edge of ``clk`` after ``rst_n`` falls until the reset is released, so the macro sees ``fuse_select`` low at its next rising edge. After the release ``fuse_clk``
-starts low and boot begins a read. A FUSE_PROGRAM cut off by a core reset has no response. The words it
-had programmed stay programmed, and a word whose 39 bits the macro had not all taken is not programmed
-by the controller. The TAP reset does not act on the fuse pins.
+from the second rising edge of ``clk`` after ``rst_n`` falls until the reset is released, so the macro
+sees ``fuse_select`` low at its next rising edge. After the release ``fuse_clk`` starts low and boot
+begins a read. A FUSE_PROGRAM cut off by a core reset has no response. Words whose transaction had not
+begun stay blank, and what the word in progress holds depends on the macro.
 
 Root copy and commands
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1706,8 +1706,8 @@ Where requests meet
      - a write uses the register of the clock in which it is presented. A read is defined only when the
        register does not change until its data has been taken (see Top-level ports)
    * - a core reset and a fuse transaction
-     - the transaction ends at once. A FUSE_PROGRAM cut off has no response, and words it had not
-       started to program stay unprogrammed
+     - the transaction ends at once. A FUSE_PROGRAM cut off has no response, and the words whose
+       transaction had not begun stay blank
 
 March C- cycle budget
 ---------------------
