@@ -1475,7 +1475,7 @@ A core reset ends a transaction at once. ``fuse_clk``, ``fuse_select`` and ``fus
 from the second rising edge of ``clk`` after ``rst_n`` falls until the reset is released, so the macro
 sees ``fuse_select`` low at its next rising edge. After the release ``fuse_clk`` starts low and boot
 begins a read. A FUSE_PROGRAM cut off by a core reset has no response. Words whose transaction had not
-begun stay blank, and what the word in progress holds depends on the macro.
+begun keep what they held, and what the word in progress holds depends on the macro.
 
 Root copy and commands
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1707,7 +1707,7 @@ Where requests meet
        register does not change until its data has been taken (see Top-level ports)
    * - a core reset and a fuse transaction
      - the transaction ends at once. A FUSE_PROGRAM cut off has no response, and the words whose
-       transaction had not begun stay blank
+       transaction had not begun keep what they held
 
 March C- cycle budget
 ---------------------
