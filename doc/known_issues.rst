@@ -171,8 +171,7 @@ Weaknesses found by reading or by probes
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
   On the current RTL every node controller endpoint has at least 495.5 ps of slack in the large build
-  and 663.0 ps in the small build (``make synth-large``, ``make synth-small``), but these paths are
-  not among the worst reported, so their own slack is not known.
+  and 663.0 ps in the small build (``make synth-large``, ``make synth-small``).
 - The TAP's capture limits (a snapshot at most 12 rising TCK edges old, STATUS zero for at most 32
   edges after a reset ends) were derived by hand, allowing one edge for each synchronizer to settle.
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
