@@ -91,15 +91,27 @@ module tmb_fuse_port
             header <= {request_address, request_program ? OPERATION_PROGRAM : OPERATION_READ};
             write_code <= request_code;
             timed_out <= 1'b0;
+            busy_count <= '0;
             state <= FUSE_START;
           end
         end
+
+        // A program cut off by a core reset leaves the macro busy, so every transaction waits for
+        // fuse_busy to fall and gives up after the same limit as a program
         FUSE_START: begin
           if (step) begin
-            fuse_select <= 1'b1;
-            fuse_data_out <= header[0];
-            count <= COUNT_BITS'(1);
-            state <= FUSE_HEADER;
+            if (!fuse_busy) begin
+              fuse_select <= 1'b1;
+              fuse_data_out <= header[0];
+              count <= COUNT_BITS'(1);
+              state <= FUSE_HEADER;
+            end else begin
+              busy_count <= busy_count + 1'b1;
+              if (&busy_count) begin
+                timed_out <= 1'b1;
+                state <= FUSE_GAP;
+              end
+            end
           end
         end
         FUSE_HEADER: begin

@@ -176,8 +176,8 @@ module tmb_repair_ctrl
   logic store_word;
 
   assign ready = (state == REPAIR_IDLE);
-  assign store_word = fuse_done && (((state == REPAIR_WAIT_A) && !decode_uncorrectable) ||
-      ((state == REPAIR_WAIT_B) && !decode_uncorrectable));
+  assign store_word = fuse_done && !fuse_timed_out && !decode_uncorrectable &&
+      ((state == REPAIR_WAIT_A) || (state == REPAIR_WAIT_B));
 
   // Header of the word just stored, checked in the following clock
   always_comb begin
@@ -283,7 +283,10 @@ module tmb_repair_ctrl
         end
         REPAIR_WAIT_A, REPAIR_WAIT_B: begin
           if (fuse_done) begin
-            if (!decode_uncorrectable) begin
+            if (fuse_timed_out) begin
+              failure <= ST_FUSE_ERROR;
+              state   <= REPAIR_BOOT_END;
+            end else if (!decode_uncorrectable) begin
               corrected_bits <= corrected_bits + 8'(decode_corrected);
               copy_b_words <= copy_b_words + 8'(state == REPAIR_WAIT_B);
               state <= REPAIR_STORE;
@@ -430,7 +433,7 @@ module tmb_repair_ctrl
         end
         REPAIR_WAIT_VERIFY: begin
           if (fuse_done) begin
-            if (fuse_read_code != encoded_word) begin
+            if (fuse_timed_out || (fuse_read_code != encoded_word)) begin
               failure <= ST_FUSE_ERROR;
               state   <= REPAIR_RESPOND;
             end else if (word_index + 1'b1 != signature_length) begin
@@ -452,6 +455,9 @@ module tmb_repair_ctrl
         end
         REPAIR_WAIT_READ: begin
           if (fuse_done) begin
+            if (fuse_timed_out) begin
+              failure <= ST_FUSE_ERROR;
+            end
             state <= REPAIR_RESPOND;
           end
         end
