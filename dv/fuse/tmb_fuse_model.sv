@@ -21,6 +21,8 @@ module tmb_fuse_model #(
   int reads;
   int programs;
   int protocol_errors;
+  int cuts;  // programs whose select fell before busy did
+  logic cut_open;
 
   // HOOKS
   function automatic void clear();
@@ -56,6 +58,8 @@ module tmb_fuse_model #(
     reads = 0;
     programs = 0;
     protocol_errors = 0;
+    cuts = 0;
+    cut_open = 1'b0;
     if ($value$plusargs("fuse_image=%s", image_file)) begin
       $readmemh(image_file, fuse_words);
     end
@@ -69,20 +73,28 @@ module tmb_fuse_model #(
   end
 
   // SERIAL PROTOCOL
+  // Select may fall while a program is busy, as a core reset does, but no transaction may begin
+  // until busy has fallen
   always @(posedge fuse_clk) begin
     if (busy_left > 0) begin
       busy_left <= busy_left - 1;
       if (busy_left == 1) begin
         fuse_busy <= 1'b0;
       end
-      if (!fuse_select) begin
-        protocol_errors <= protocol_errors + 1;
+      if (!fuse_select && !cut_open) begin
+        cuts <= cuts + 1;
+        cut_open <= 1'b1;
         $display("fuse model: select fell while programming");
+      end else if (fuse_select && cut_open) begin
+        protocol_errors <= protocol_errors + 1;
+        $display("fuse model: transaction began while programming");
       end
     end else if (!fuse_select) begin
+      cut_open <= 1'b0;
       edge_count   <= 0;
       fuse_data_in <= 1'b0;
     end else begin
+      cut_open   <= 1'b0;
       edge_count <= edge_count + 1;
       if (edge_count < HEADER_BITS) begin
         header[edge_count] <= fuse_data_out;

@@ -430,7 +430,29 @@ module tb_repair;
     expect_true(response_status == ST_OK && !boot_error && active_matches(zeros),
                 "FUSE_BOOT on blank fuses clears boot_error");
 
-    expect_true(fuse.protocol_errors == 0, "fuse protocol followed");
+    // CORE RESET IN MID-PROGRAM
+    // The reset cuts the first word's program while the macro is busy, and boot must not begin
+    // its first read until busy has fallen
+    fuse.clear();
+    set_repairs(7, restored);
+    while (!ready) @(posedge clk);
+    request <= 1'b1;
+    request_opcode <= OP_FUSE_PROGRAM;
+    request_address <= '0;
+    @(posedge clk);
+    request <= 1'b0;
+    clocks = 0;
+    while (!fuse_busy && clocks < 100_000) begin
+      @(posedge clk);
+      clocks++;
+    end
+    expect_true(fuse_busy, "a program reaches the macro's busy time");
+    core_reset();
+    wait_boot(clocks);
+    expect_true(boot_done && fuse.cuts == 1 && fuse.protocol_errors == 0,
+                "boot after a core reset in mid-program waits for the macro's busy to fall");
+
+    expect_true(fuse.protocol_errors == 0 && fuse.cuts == 1, "fuse protocol followed");
     $display("%0d passed, %0d failed", passes, failures);
     $finish;
   end
