@@ -1470,11 +1470,14 @@ drives read bit j after rising edge 9 + j, and the controller samples it before 
 Program bit j is sampled at rising edge 9 + j, and ``fuse_busy`` rises at edge 47 and stays high while
 the word is programmed. ``fuse_select`` stays low for at least one rising edge between transactions. A
 program whose ``fuse_busy`` stays high for 65,536 ``fuse_clk`` periods ends the command with FUSE_ERROR.
+A transaction starts only while ``fuse_busy`` is low, because a program cut off by a core reset can
+leave the macro busy. One that finds it high for 65,536 ``fuse_clk`` periods is not started and ends
+its command with FUSE_ERROR, or boot with ``boot_error``.
 
 A core reset ends a transaction at once. ``fuse_clk``, ``fuse_select`` and ``fuse_data_out`` are low
 from the second rising edge of ``clk`` after ``rst_n`` falls until the reset is released, so the macro
 sees ``fuse_select`` low at its next rising edge. After the release ``fuse_clk`` starts low and boot
-begins a read. A FUSE_PROGRAM cut off by a core reset has no response. Words whose transaction had not
+begins a read as soon as ``fuse_busy`` is low. A FUSE_PROGRAM cut off by a core reset has no response. Words whose transaction had not
 begun keep what they held, and what the word in progress holds depends on the macro.
 
 Root copy and commands
@@ -1707,7 +1710,8 @@ Where requests meet
        register does not change until its data has been taken (see Top-level ports)
    * - a core reset and a fuse transaction
      - the transaction ends at once. A FUSE_PROGRAM cut off has no response, and the words whose
-       transaction had not begun keep what they held
+       transaction had not begun keep what they held. Boot's first read waits until ``fuse_busy`` is
+       low
 
 March C- cycle budget
 ---------------------

@@ -154,7 +154,8 @@ Tests
   ``functional_repaired`` that it rises after START and falls after DONE), a
   functional read presented within the read latency before ``test_active`` rises, a functional
   access in the clock of a repair register change, functional writes during boot, the fuse pins in
-  a core reset and a FUSE_PROGRAM cut off by one, SET_IDLE against a packet under way, SET_RANKS
+  a core reset, what the fuse words hold after a FUSE_PROGRAM cut off by one (the repair bench checks
+  only that boot then waits for the macro), SET_IDLE against a packet under way, SET_RANKS
   while arrays wait, and STATUS bits 3 to 5 and 15:8 while they are non-zero. SCAN_CONFIG against
   staged scan data is exercised only by ``scan_resets``, which sends an unload setting right behind
   a load in MISR mode. A mode change while a packet shifts is not exercised.
@@ -195,10 +196,6 @@ Weaknesses found by reading or by probes
   A read across a change of the register (WRITE_REPAIR, APPLY_RA, a chain update or boot) can
   therefore return data mixed from two repairs, and ``func_read_data`` changes with the register
   between reads. The specification leaves such a read undefined.
-- After a core reset the fuse controller starts boot's first read without waiting for ``fuse_busy`` to
-  fall. A core reset while the macro programs a word therefore starts a read while the macro is
-  busy. The testbench's macro model then counts a protocol error and ignores the read's header. No
-  test resets the core during FUSE_PROGRAM.
 - Ranks from SET_RANKS are written word by word as the payload reaches the root, so a grant made
   while the payload arrives can follow a mix of old and new ranks. Only the order of grants is
   affected, never the budget.
