@@ -294,6 +294,13 @@ module tb_root;
     check(status_of() == ST_BUDGET_ERROR, "budget below use refused");
     send(OP_SET_BUDGET, {32'(wt(0) + wt(5))});
     check(status_of() == ST_OK, "budget equal to use accepted");
+
+    // A waiting array holds no weight, so the budget in force is accepted again
+    request[1] = 1;
+    repeat (10) @(posedge clk);
+    check(waiting[1] && !granted[1] && weight_used == wt(0) + wt(5), "array 1 waits outside the weight in use");
+    send(OP_SET_BUDGET, {32'(wt(0) + wt(5))});
+    check(status_of() == ST_OK && budget == wt(0) + wt(5), "budget in force accepted with an array waiting");
     request = '0;
     repeat (10) @(posedge clk);
     check(weight_used == 0 && granted == 0, "released");
