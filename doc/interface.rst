@@ -1360,6 +1360,13 @@ lower array index. After reset the rank is 12 - log2(depth), so the longest runs
 load ranks from its own packing with SET_RANKS. Releases are applied one per clock. The weight in use
 never exceeds the budget.
 
+The weight in use is the sum of the granted arrays' weights. A waiting array holds none, however long
+it waits behind stopped arrays that keep theirs. A waiting array that is stopped keeps its request, so
+it can be granted while it is stopped and holds its weight from that grant on. A stopped array
+therefore holds power only if it was granted before or during its stop. Because START refuses an
+array heavier than the budget and SET_BUDGET refuses a budget below a started array's weight or the
+weight in use, a SET_BUDGET that keeps or raises the budget in force is always accepted.
+
 The model's lower bound for a full run is the largest of three terms, for a budget B, arrays with weight
 w_a and run time t_a, and array types k (arrays with equal weight and run time, n_k of them):
 
