@@ -430,6 +430,9 @@ void ModelBridge::execute(Outstanding& item) {
   item.prediction = model_->execute(request);
   item.prediction.port = item.port;
   item.executed = true;
+  if (verbose && (opcode == TMB_OP_SET_BUDGET || opcode == TMB_OP_READ_POWER)) {
+    harness.note("model at " + request.describe() + ": " + describe_power() + ", answer " + item.prediction.describe());
+  }
 
   // Arrays that acted
   std::vector<int> acted;
@@ -538,6 +541,21 @@ void ModelBridge::compare(const Outstanding& item, const Packet& seen) {
       return;
     default: same(item.prediction, seen, where); return;
   }
+}
+
+// Every array that is not idle, as the model holds it: visible state, granted, in flight, timing stop
+std::string ModelBridge::describe_power() {
+  std::string text = "budget " + std::to_string(model_->budget) + ", arrays";
+  int shown = 0;
+  for (int index = 0; index < build_.arrays(); index++) {
+    const ArrayModel& target = array(index);
+    if (target.state == TMB_ARRAY_IDLE && !target.in_flight) continue;
+    text += " " + std::to_string(index) + ":" + std::to_string(target.visible_state()) + "/" +
+            std::to_string(target.state) + (target.granted ? "g" : "") + (target.in_flight ? "f" : "") +
+            (target.timing_stopped ? "t" : "") + "w" + std::to_string(build_.desc(index).weight());
+    shown++;
+  }
+  return shown ? text : text + " all idle";
 }
 
 bool ModelBridge::settled(int index) {

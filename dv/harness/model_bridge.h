@@ -205,6 +205,7 @@ class ModelBridge {
   void check_stop_point(int index, const uint32_t* seen_words, const std::string& where);
   std::set<int> nodes_of(const Packet& request) const;
   bool any_in_flight() const;
+  std::string describe_power();
   uint64_t op_position(int index, int element, int op, int row) const;
   const std::vector<uint32_t>& run_elements(int index) const;
 
