@@ -244,8 +244,10 @@ std::vector<IngressEvent> ModelBridge::feed(int port, uint32_t word, uint64_t ga
   return model_->framers[port].word(word, gap);
 }
 
-void ModelBridge::send_words(const std::vector<uint32_t>& words, int port) {
+void ModelBridge::send_words(const std::vector<uint32_t>& words, int port,
+                             const std::function<void()>& before_last_update) {
   if (port == kParallel) {
+    harness.require(!before_last_update, "a held update applies to the TAP port only");
     const uint64_t first = harness.port_in().words_sent() + harness.port_in().pending();
     for (size_t i = 0; i < words.size(); i++) {
       feed_key_[port] = first + i + 1;
@@ -260,9 +262,11 @@ void ModelBridge::send_words(const std::vector<uint32_t>& words, int port) {
   }
 
   TapDriver& tap = harness.tap();
-  for (uint32_t word : words) {
+  for (size_t index = 0; index < words.size(); index++) {
+    const uint32_t word = words[index];
+    const std::function<void()> hold = index + 1 == words.size() ? before_last_update : nullptr;
     int scans = 0;
-    while (!tap.packet_scan(true, word).in_ready) {
+    while (!tap.packet_scan(true, word, true, hold).in_ready) {
       refused_++;
       harness.require(++scans < 20000, "PACKET refused a word for 20,000 scans");
     }

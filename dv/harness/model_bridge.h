@@ -131,7 +131,10 @@ class ModelBridge {
   void follow_framer(int port) { seq_[port] = framer_seq(port); }
   Packet request(uint32_t route, uint32_t opcode, std::vector<uint32_t> payload = {}, int port = kParallel);
   void send(const Packet& packet, int port = kParallel);
-  void send_words(const std::vector<uint32_t>& words, int port = kParallel);
+  // On the TAP, before_last_update runs in Pause-DR of the scan that carries the last word, before
+  // its Update-DR writes the word
+  void send_words(const std::vector<uint32_t>& words, int port = kParallel,
+                  const std::function<void()>& before_last_update = nullptr);
   // The idle limit, checked by the model for a pause of the given length on a port
   void idle(int port, uint64_t cycles);
   // Copies the harness's chain contents into the model, while nothing shifts or waits to

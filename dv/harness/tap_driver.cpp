@@ -133,7 +133,7 @@ uint32_t TapDriver::shift_ir(uint32_t instruction) {
   return captured;
 }
 
-std::vector<bool> TapDriver::shift_dr(const std::vector<bool>& bits) {
+std::vector<bool> TapDriver::shift_dr(const std::vector<bool>& bits, const std::function<void()>& in_pause) {
   go_idle();
   clock(true, false);   // Select-DR
   clock(false, false);  // Capture-DR
@@ -142,15 +142,20 @@ std::vector<bool> TapDriver::shift_dr(const std::vector<bool>& bits) {
   for (size_t bit = 0; bit < bits.size(); ++bit) {
     captured[bit] = clock(bit + 1 == bits.size(), bits[bit]);
   }
+  if (in_pause) {
+    clock(false, false);  // Pause-DR
+    in_pause();
+    clock(true, false);   // Exit2-DR
+  }
   clock(true, false);   // Update-DR
   clock(false, false);  // Run-Test/Idle
   return captured;
 }
 
-uint64_t TapDriver::shift_dr(uint64_t value, int length) {
+uint64_t TapDriver::shift_dr(uint64_t value, int length, const std::function<void()>& in_pause) {
   std::vector<bool> bits(length);
   for (int bit = 0; bit < length; ++bit) bits[bit] = (value >> bit) & 1;
-  const std::vector<bool> captured = shift_dr(bits);
+  const std::vector<bool> captured = shift_dr(bits, in_pause);
   uint64_t result = 0;
   for (int bit = 0; bit < length; ++bit) result |= uint64_t{captured[bit]} << bit;
   return result;
@@ -174,10 +179,11 @@ uint32_t TapDriver::read_status() {
 
 // PACKET REGISTER
 
-TapDriver::PacketScan TapDriver::packet_scan(bool in_valid, uint32_t word, bool collect) {
+TapDriver::PacketScan TapDriver::packet_scan(bool in_valid, uint32_t word, bool collect,
+                                              const std::function<void()>& in_pause) {
   select(kIrPacket);
   const uint64_t shifted = (uint64_t{word} << 2) | (uint64_t{in_valid} << 1);
-  const uint64_t captured = shift_dr(shifted, kPacketDrBits);
+  const uint64_t captured = shift_dr(shifted, kPacketDrBits, in_pause);
   PacketScan scan;
   scan.in_ready = captured & 1;
   scan.out_valid = (captured >> 1) & 1;

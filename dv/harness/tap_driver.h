@@ -43,8 +43,10 @@ class TapDriver {
   void reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr);
   void idle(int cycles);
   uint32_t shift_ir(uint32_t instruction);  // returns the captured IR
-  std::vector<bool> shift_dr(const std::vector<bool>& bits);  // least significant first
-  uint64_t shift_dr(uint64_t value, int length);
+  // Least significant first. With in_pause set, the scan waits in Pause-DR before Update-DR and
+  // calls it there with TCK stopped, so a test can time the update against the core clock.
+  std::vector<bool> shift_dr(const std::vector<bool>& bits, const std::function<void()>& in_pause = nullptr);
+  uint64_t shift_dr(uint64_t value, int length, const std::function<void()>& in_pause = nullptr);
   void select(uint32_t instruction);        // shift_ir unless already selected
   uint32_t read_idcode();
   uint32_t read_status();
@@ -56,7 +58,8 @@ class TapDriver {
     uint32_t word = 0;
   };
   // A captured response word goes to the response assembler unless collect is false
-  PacketScan packet_scan(bool in_valid, uint32_t word, bool collect = true);
+  PacketScan packet_scan(bool in_valid, uint32_t word, bool collect = true,
+                         const std::function<void()>& in_pause = nullptr);
   // Sends every word, repeating a word until a scan captures in_ready; false after max_scans
   bool send(const wire::Packet& packet, int max_scans = 20000);
   bool send_words(const std::vector<uint32_t>& words, int max_scans = 20000);
