@@ -86,11 +86,12 @@ class ScanBench {
   }
 
   // Sends the words as scan data packets of random whole-vector sizes up to the largest. In compare
-  // mode a packet holds whole pairs of stimulus and expected vectors.
-  void load(uint32_t route, const std::vector<uint32_t>& words, int largest = TMB_MAX_SCAN_PAYLOAD,
-            bool random_sizes = true, bool pairs = false) {
+  // mode a packet holds whole pairs of stimulus and expected vectors. Returns the packet count.
+  int load(uint32_t route, const std::vector<uint32_t>& words, int largest = TMB_MAX_SCAN_PAYLOAD,
+           bool random_sizes = true, bool pairs = false) {
     const int step = vector_words() * (pairs ? 2 : 1);
     size_t at = 0;
+    int packets = 0;
     while (at < words.size()) {
       const int left = static_cast<int>(words.size() - at);
       const int most = std::min(left, largest) / step;
@@ -99,7 +100,9 @@ class ScanBench {
       bridge.send(bridge.request(route, TMB_OP_SCAN_DATA, chunk));
       at += chunk.size();
       payload_words += chunk.size();
+      packets++;
     }
+    return packets;
   }
 
   // The capture answers once every chain has stopped, which takes four clocks per vector still to shift
@@ -154,16 +157,18 @@ class ScanBench {
     return words;
   }
 
+  // Every word sent has entered the port and every node has shifted what the model shifted
+  bool delivered() {
+    for (int node = 0; node < nodes(); node++) {
+      if (chains.shifts(node) - shift_base_[node] < model(node).shifts) return false;
+    }
+    return harness.port_in().idle();
+  }
+
   // Waits until every node has shifted exactly what the model shifted, then compares the chain
   // contents and the shift count at every capture pulse with the model
   bool check_delivered(const std::string& where, uint64_t max_cycles = 400000) {
-    auto delivered = [&] {
-      for (int node = 0; node < nodes(); node++) {
-        if (chains.shifts(node) - shift_base_[node] < model(node).shifts) return false;
-      }
-      return harness.port_in().idle();
-    };
-    const bool done = harness.wait_until(delivered, max_cycles);
+    const bool done = harness.wait_until([this] { return delivered(); }, max_cycles);
     harness.step(64);
     bool good = true;
     for (int node = 0; node < nodes(); node++) {
@@ -1129,5 +1134,283 @@ TMB_TEST(scan_efficiency_status_reads, 8000000) {
   ScanBench bench(session);
   efficiency_set(bench, 512, 12, 2);
   efficiency_set(bench, 64, 96, 4);
+  session.finish();
+}
+
+// TAP COMMANDS IN THE WAIT OF A STREAMED CAPTURE
+
+namespace {
+
+enum TapCommand { kTapNone, kTapStatus, kTapEcho, kTapCounters, kTapKinds };
+const char* const kTapNames[] = {"no TAP command", "READ_STATUS", "ECHO", "READ_COUNTERS"};
+
+// Each round streams five loads with a capture between each two. The TAP command of the round
+// meets the wait of the second capture, which is held or parked when its Update-DR comes.
+constexpr int kRoundLoads = 5;
+constexpr int kMetCapture = 1;
+
+struct TapSent {
+  Packet request;
+  int node = -1;  // the root for READ_COUNTERS
+};
+
+class TapCaptureRounds {
+ public:
+  explicit TapCaptureRounds(ScanBench& bench_in)
+      : bench(bench_in), harness(bench_in.harness), bridge(bench_in.bridge) {}
+
+  ScanBench& bench;
+  Harness& harness;
+  ModelBridge& bridge;
+  std::vector<TapSent> tap_sent;
+  std::vector<std::vector<int64_t>> lost = std::vector<std::vector<int64_t>>(kTapKinds);  // per round, by command
+  int met = 0;          // TAP commands whose Update-DR came before the met capture's strobe
+  int commands = 0;
+
+  // Every TAP answer but the latest fetched, so the next command finds room in the TAP's egress and
+  // two answers can still be in flight together
+  void fetch_tap_answers() {
+    for (int scan = 0; bridge.outstanding(kTapPort) > 1; scan++) {
+      harness.require(scan < 2000, "TAP answers not fetched within 2,000 scans");
+      harness.tap().packet_scan(false, 0);
+    }
+  }
+
+  Packet tap_request(int kind, int round) {
+    const int nodes = bench.nodes();
+    switch (kind) {
+      case kTapStatus:
+        tap_sent.push_back({bridge.request(to_node(round % nodes), TMB_OP_READ_STATUS, {}, kTapPort), round % nodes});
+        break;
+      case kTapEcho:
+        tap_sent.push_back({bridge.request(to_node((round + 1) % nodes), TMB_OP_ECHO, bench.random_vectors(1), kTapPort),
+                            (round + 1) % nodes});
+        break;
+      default:
+        tap_sent.push_back({bridge.request(to_root(), TMB_OP_READ_COUNTERS, {}, kTapPort), -1});
+        break;
+    }
+    return tap_sent.back().request;
+  }
+
+  std::vector<uint32_t> pattern(bool compare, int length, uint32_t compare_mask) {
+    const uint32_t all = bench.session.all_nodes();
+    return compare ? bench.compare_unload(all, length, 3, compare_mask) : bench.random_vectors(length);
+  }
+
+  void round(int index, int kind, bool compare, int length, uint32_t compare_mask, const std::string& set) {
+    const uint32_t all = bench.session.all_nodes();
+    const std::string name = set + ", round " + std::to_string(index) + " (" + kTapNames[kind] + ")";
+
+    // All but the last word of the TAP command wait in the TAP framer
+    std::vector<uint32_t> tap_words;
+    if (kind != kTapNone) {
+      fetch_tap_answers();
+      tap_words = tap_request(kind, index).frame();
+      bridge.send_words(std::vector<uint32_t>(tap_words.begin(), tap_words.end() - 1), kTapPort);
+    }
+
+    // The round's loads and captures back to back on the parallel port, which starts with every
+    // earlier load shifted so that each round meets the same empty pipeline
+    harness.require(bridge.settle(kParallel, 400000), name + ": parallel answers of the last round missing");
+    harness.require(harness.wait_until([this] { return bench.delivered(); }, 400000),
+                    name + ": the loads of the last round were not shifted");
+    const size_t arrivals_before = bench.arrivals();
+    const size_t pulses_before = bench.chains.capture_cycles(0).size();
+    const int pulses = bench.model(0).capture_count;
+    std::vector<uint64_t> load_ends;
+    std::vector<uint64_t> capture_ends;
+    std::vector<Packet> captures;
+    uint64_t ideal = 0;  // n + 2 clocks for each packet of n words after the first load
+    auto stream = [&] {
+      if (!captures.empty()) return;
+      for (int load = 0; load < kRoundLoads; load++) {
+        if (load > 0) {
+          captures.push_back(bridge.request(to_root(), TMB_OP_SCAN_CAPTURE));
+          bridge.send(captures.back());
+          capture_ends.push_back(bench.queued_end());
+          bench.mark(capture_ends.back());
+          ideal += 4 + 2;
+        }
+        const uint64_t first = bench.queued_end();
+        const int packets = bench.load(to_nodes(all), pattern(compare, length, compare_mask), TMB_MAX_SCAN_PAYLOAD,
+                                       false, compare);
+        load_ends.push_back(bench.queued_end());
+        bench.mark(load_ends.back());
+        if (load > 0) ideal += load_ends.back() - first + 2 * static_cast<uint64_t>(packets);
+      }
+    };
+
+    // The scan with the last TAP word waits in Pause-DR while the stream starts, and its Update-DR
+    // comes once the met capture has entered the port
+    uint64_t update = 0;
+    if (kind == kTapNone) {
+      stream();
+    } else {
+      bridge.send_words({tap_words.back()}, kTapPort, [&] {
+        stream();
+        const uint64_t target = capture_ends[kMetCapture];
+        harness.require(harness.wait_until([&] { return bench.marked(target) != 0; }, 400000),
+                        name + ": the capture never entered the port");
+        harness.step(harness.random_range(0, 48));
+      });
+      update = harness.cycle();
+      commands++;
+    }
+    harness.require(harness.wait_until([&] { return bench.marked(load_ends.back()) != 0; }, 400000),
+                    name + ": the port did not take the last load");
+    harness.require(bridge.settle(kParallel, 400000), name + ": capture answers missing");
+
+    // Captures are answered in the order they were sent
+    const auto& arrivals = bridge.arrivals(kParallel);
+    size_t next = 0;
+    for (size_t position = arrivals_before; position < arrivals.size(); position++) {
+      if (arrivals[position].first != TMB_OP_SCAN_CAPTURE) continue;
+      harness.check(next < captures.size() && arrivals[position].second == captures[next].seq(),
+                    name + ": SCAN_CAPTURE seq " + std::to_string(arrivals[position].second) +
+                        " answered where seq " +
+                        (next < captures.size() ? std::to_string(captures[next].seq()) : std::string("none")) +
+                        " was due");
+      next++;
+    }
+    harness.check(next == captures.size(), name + ": " + std::to_string(next) + " of " +
+                                               std::to_string(captures.size()) + " capture answers seen");
+
+    // The TAP command went in while the met capture waited: after it entered the port and before
+    // its answer left the port
+    if (kind != kTapNone) {
+      const uint64_t entered = bench.marked(capture_ends[kMetCapture]);
+      const uint64_t answered = bench.answered_at(captures[kMetCapture], arrivals_before);
+      const std::vector<uint64_t>& strobes = bench.chains.capture_cycles(0);
+      const size_t strobe_index = pulses_before + static_cast<size_t>(kMetCapture * pulses);
+      const uint64_t strobe = strobe_index < strobes.size() ? strobes[strobe_index] : 0;
+      met += strobe != 0 && update < strobe;
+      harness.check(entered != 0 && answered != 0 && entered < update && update < answered,
+                    name + ": the TAP command's Update-DR at cycle " + std::to_string(update) +
+                        " is not inside the capture's wait (in the port at cycle " + std::to_string(entered) +
+                        ", answered at cycle " + std::to_string(answered) + ")");
+    }
+
+    // Port clocks the scan stream lost, from the end of the first load to the end of the last
+    const int64_t window = static_cast<int64_t>(bench.marked(load_ends.back()) - bench.marked(load_ends.front()));
+    const int64_t loss = window - static_cast<int64_t>(ideal);
+    lost[kind].push_back(loss);
+    harness.note(name + ": " + std::to_string(window) + " port clocks for " + std::to_string(ideal) +
+                 " at full rate, " + std::to_string(loss) + " lost" +
+                 (kind != kTapNone ? ", TAP update at cycle " + std::to_string(update) : std::string()));
+  }
+
+  // Every order the specification fixes between the TAP's answers: a root command is a fence, and
+  // one node answers in its command order
+  void check_tap_order() {
+    const auto& arrivals = bridge.arrivals(kTapPort);
+    std::vector<size_t> position;
+    for (const TapSent& sent : tap_sent) {
+      size_t found = arrivals.size();
+      for (size_t index = 0; index < arrivals.size(); index++) {
+        if (arrivals[index].first == sent.request.opcode() && arrivals[index].second == sent.request.seq()) found = index;
+      }
+      harness.check(found < arrivals.size(), "no TAP answer to " + sent.request.describe());
+      position.push_back(found);
+    }
+    for (size_t first = 0; first < tap_sent.size(); first++) {
+      for (size_t second = first + 1; second < tap_sent.size(); second++) {
+        const bool ordered = tap_sent[first].node < 0 || tap_sent[second].node < 0 ||
+                             tap_sent[first].node == tap_sent[second].node;
+        if (!ordered || position[first] >= arrivals.size() || position[second] >= arrivals.size()) continue;
+        harness.check(position[first] < position[second],
+                      "TAP answer to " + tap_sent[second].request.describe() + " came before the answer to " +
+                          tap_sent[first].request.describe());
+      }
+    }
+  }
+
+  void report(const std::string& build) {
+    const auto mean = [](const std::vector<int64_t>& values) {
+      int64_t sum = 0;
+      for (int64_t value : values) sum += value;
+      return values.empty() ? 0.0 : static_cast<double>(sum) / static_cast<double>(values.size());
+    };
+    std::string text = build + " build, port clocks the scan stream lost per round of " +
+                       std::to_string(kRoundLoads - 1) + " captures:";
+    for (int kind = 0; kind < kTapKinds; kind++) {
+      char item[160];
+      std::snprintf(item, sizeof item, " %s %.1f (%zu rounds)%s", kTapNames[kind], mean(lost[kind]), lost[kind].size(),
+                    kind + 1 < kTapKinds ? "," : "");
+      text += item;
+    }
+    text += "; more than without a TAP command:";
+    for (int kind = kTapStatus; kind < kTapKinds; kind++) {
+      if (lost[kind].empty() || lost[kTapNone].empty()) continue;
+      char item[160];
+      std::snprintf(item, sizeof item, " %s %+.1f%s", kTapNames[kind], mean(lost[kind]) - mean(lost[kTapNone]),
+                    kind + 1 < kTapKinds ? "," : "");
+      text += item;
+    }
+    text += "; " + std::to_string(met) + " of " + std::to_string(commands) +
+            " TAP commands were written before the strobe of the capture they met";
+    std::printf("%s\n", text.c_str());
+    harness.note(text);
+  }
+};
+
+}  // namespace
+
+TMB_TEST(scan_capture_with_tap_reads, 2000000) {
+  Session session(harness);
+  session.boot();
+  const uint32_t all = session.all_nodes();
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+
+  // Finished diagnosis runs with fails on slot 3, so that every READ_STATUS has counts to show
+  session.configure(to_nodes(all), march_c_minus());
+  std::vector<int> runs;
+  for (int node = 0; node < session.nodes(); node++) {
+    const SlotDesc& desc = session.slot(3);
+    harness.ram(node, 3).inject("SA1 row=" + std::to_string(harness.random_range(0, desc.depth - 1)) + " bit=" +
+                                    std::to_string(harness.random_range(0, desc.width - 1)),
+                                harness.cycle());
+    runs.push_back(node * 4 + 3);
+  }
+  session.start(to_nodes(all, 1u << 3), start_flags(true, false, false, TMB_BG_CHECKERBOARD));
+  session.run(runs, 2000000);
+  harness.port_out().ready = 1.0;
+
+  ScanBench bench(session);
+  TapCaptureRounds rounds(bench);
+  const int length = 64;
+  const int pulses = static_cast<int>(harness.random_range(1, 3));
+
+  // MISR unload
+  bench.setup(all, length, pulses);
+  const std::vector<int> misr_kinds{kTapNone, kTapStatus, kTapEcho,   kTapStatus,
+                                    kTapCounters, kTapStatus, kTapNone, kTapEcho};
+  for (size_t index = 0; index < misr_kinds.size(); index++) {
+    rounds.round(static_cast<int>(index), misr_kinds[index], false, length, 0xFF, "MISR unload");
+  }
+  bench.check_delivered("MISR unload behind TAP commands");
+  bench.read_all();
+  uint32_t signature = 0;
+  for (int node = 0; node < session.nodes(); node++) signature |= bench.model(node).misr;
+  harness.check(signature != 0, "every node's MISR is zero, so the unload shows nothing");
+
+  // Compare unload with planted mismatches
+  const uint32_t compare_mask = static_cast<uint32_t>(harness.random_range(1, 254));
+  bench.setup(all, length, pulses, true, compare_mask);
+  const std::vector<int> compare_kinds{kTapStatus, kTapNone, kTapEcho, kTapCounters};
+  for (size_t index = 0; index < compare_kinds.size(); index++) {
+    rounds.round(static_cast<int>(misr_kinds.size() + index), compare_kinds[index], true, length, compare_mask,
+                 "compare unload");
+  }
+  bench.check_delivered("compare unload behind TAP commands");
+  bench.read_all();
+  uint32_t fails = 0;
+  for (int node = 0; node < session.nodes(); node++) fails += bench.model(node).fail_count;
+  harness.check(fails > 0, "no mismatch was planted under the compare mask");
+
+  harness.require(session.bridge.settle(kTapPort, 4000000), "TAP answers missing");
+  rounds.check_tap_order();
+  rounds.report(session.nodes() == 16 ? "large" : "small");
   session.finish();
 }
