@@ -24,6 +24,9 @@ class ScanBench {
       for (auto& [target, cycle] : marks_) {
         if (!cycle && sent >= target) cycle = harness.cycle();
       }
+      for (auto& [target, cycle] : shift_marks_) {
+        if (!cycle && chains.shifts(target.first) - shift_base_[target.first] >= target.second) cycle = harness.cycle();
+      }
       arrival_cycles_.resize(bridge.arrivals(kParallel).size(), harness.cycle());
       shifts_before_ = shifts_now_;
       for (int node = 0; node < nodes(); node++) shifts_now_[node] = chains.shifts(node);
@@ -116,6 +119,12 @@ class ScanBench {
   uint64_t queued_end() const { return harness.port_in().words_sent() + harness.port_in().pending(); }
   void mark(uint64_t target) { marks_.emplace(target, 0); }
   uint64_t marked(uint64_t target) const { return marks_.count(target) ? marks_.at(target) : 0; }
+  // Cycle at which a node's chains have made that many shifts, counted as the model counts them
+  void mark_shift(int node, uint64_t count) { shift_marks_.emplace(std::make_pair(node, count), 0); }
+  uint64_t shift_marked(int node, uint64_t count) const {
+    const auto found = shift_marks_.find(std::make_pair(node, count));
+    return found == shift_marks_.end() ? 0 : found->second;
+  }
 
   // Cycle at which the answer to a parallel-port request arrived, looking only at answers that
   // arrived after the first given ones; zero before it has arrived
@@ -270,6 +279,7 @@ class ScanBench {
   std::vector<uint64_t> shifts_before_;  // chain shifts seen after the previous clock
   std::vector<uint64_t> shifts_now_;
   std::map<uint64_t, uint64_t> marks_;
+  std::map<std::pair<int, uint64_t>, uint64_t> shift_marks_;
   std::vector<uint64_t> arrival_cycles_;
 };
 
@@ -1048,6 +1058,9 @@ void efficiency_set(ScanBench& bench, int length, int patterns, int status_every
 
   const uint64_t first = bench.queued_end() + 1;
   bench.mark(first);
+  const int last_node = bench.nodes() - 1;
+  const uint64_t first_shift = bench.model(last_node).shifts + 1;
+  bench.mark_shift(last_node, first_shift);
   const uint64_t words_before = bench.payload_words;
   std::vector<uint64_t> pattern_ends;
   for (int pattern = 0; pattern < patterns; pattern++) {
@@ -1057,6 +1070,8 @@ void efficiency_set(ScanBench& bench, int length, int patterns, int status_every
   }
   const uint64_t last = pattern_ends.back();
   bench.mark(last);
+  const uint64_t last_shift = bench.model(last_node).shifts;
+  bench.mark_shift(last_node, last_shift);
   const uint64_t payload = bench.payload_words - words_before;
   bench.capture_posted();
   bench.load(to_nodes(all), bench.random_vectors(length), TMB_MAX_SCAN_PAYLOAD, false);
@@ -1106,6 +1121,21 @@ void efficiency_set(ScanBench& bench, int length, int patterns, int status_every
   harness.require(bridge.settle_all(4000000), name + ": answers missing");
   bench.check_delivered(name);
   bench.read_all();
+
+  // The same payload against the clocks in which the last node's chains took it, from the set's first
+  // shift to its last. Loads staged behind the port's last word are in this figure and not in the
+  // port's.
+  const uint64_t shift_start = bench.shift_marked(last_node, first_shift);
+  const uint64_t shift_end = bench.shift_marked(last_node, last_shift);
+  if (harness.check(shift_start != 0 && shift_end >= shift_start, name + ": the shifts of the set were not seen")) {
+    const uint64_t clocks = shift_end - shift_start + 4;
+    char line[200];
+    std::snprintf(line, sizeof line, "%s: the chains took the %llu payload words in %llu clocks, %.2f%%", name.c_str(),
+                  static_cast<unsigned long long>(payload), static_cast<unsigned long long>(clocks),
+                  100.0 * static_cast<double>(payload) / static_cast<double>(clocks));
+    std::printf("%s\n", line);
+    harness.note(line);
+  }
 }
 
 // The target is a figure of the large build
