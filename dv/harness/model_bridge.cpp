@@ -244,8 +244,10 @@ std::vector<IngressEvent> ModelBridge::feed(int port, uint32_t word, uint64_t ga
   return model_->framers[port].word(word, gap);
 }
 
-void ModelBridge::send_words(const std::vector<uint32_t>& words, int port) {
+void ModelBridge::send_words(const std::vector<uint32_t>& words, int port,
+                             const std::function<void()>& before_last_update) {
   if (port == kParallel) {
+    harness.require(!before_last_update, "a held update applies to the TAP port only");
     const uint64_t first = harness.port_in().words_sent() + harness.port_in().pending();
     for (size_t i = 0; i < words.size(); i++) {
       feed_key_[port] = first + i + 1;
@@ -260,9 +262,11 @@ void ModelBridge::send_words(const std::vector<uint32_t>& words, int port) {
   }
 
   TapDriver& tap = harness.tap();
-  for (uint32_t word : words) {
+  for (size_t index = 0; index < words.size(); index++) {
+    const uint32_t word = words[index];
+    const std::function<void()> hold = index + 1 == words.size() ? before_last_update : nullptr;
     int scans = 0;
-    while (!tap.packet_scan(true, word).in_ready) {
+    while (!tap.packet_scan(true, word, true, hold).in_ready) {
       refused_++;
       harness.require(++scans < 20000, "PACKET refused a word for 20,000 scans");
     }
@@ -430,6 +434,9 @@ void ModelBridge::execute(Outstanding& item) {
   item.prediction = model_->execute(request);
   item.prediction.port = item.port;
   item.executed = true;
+  if (verbose && (opcode == TMB_OP_SET_BUDGET || opcode == TMB_OP_READ_POWER)) {
+    harness.note("model at " + request.describe() + ": " + describe_power() + ", answer " + item.prediction.describe());
+  }
 
   // Arrays that acted
   std::vector<int> acted;
@@ -538,6 +545,21 @@ void ModelBridge::compare(const Outstanding& item, const Packet& seen) {
       return;
     default: same(item.prediction, seen, where); return;
   }
+}
+
+// Every array that is not idle, as the model holds it: visible state, granted, in flight, timing stop
+std::string ModelBridge::describe_power() {
+  std::string text = "budget " + std::to_string(model_->budget) + ", arrays";
+  int shown = 0;
+  for (int index = 0; index < build_.arrays(); index++) {
+    const ArrayModel& target = array(index);
+    if (target.state == TMB_ARRAY_IDLE && !target.in_flight) continue;
+    text += " " + std::to_string(index) + ":" + std::to_string(target.visible_state()) + "/" +
+            std::to_string(target.state) + (target.granted ? "g" : "") + (target.in_flight ? "f" : "") +
+            (target.timing_stopped ? "t" : "") + "w" + std::to_string(build_.desc(index).weight());
+    shown++;
+  }
+  return shown ? text : text + " all idle";
 }
 
 bool ModelBridge::settled(int index) {

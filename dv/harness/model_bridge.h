@@ -131,7 +131,10 @@ class ModelBridge {
   void follow_framer(int port) { seq_[port] = framer_seq(port); }
   Packet request(uint32_t route, uint32_t opcode, std::vector<uint32_t> payload = {}, int port = kParallel);
   void send(const Packet& packet, int port = kParallel);
-  void send_words(const std::vector<uint32_t>& words, int port = kParallel);
+  // On the TAP, before_last_update runs in Pause-DR of the scan that carries the last word, before
+  // its Update-DR writes the word
+  void send_words(const std::vector<uint32_t>& words, int port = kParallel,
+                  const std::function<void()>& before_last_update = nullptr);
   // The idle limit, checked by the model for a pause of the given length on a port
   void idle(int port, uint64_t cycles);
   // Copies the harness's chain contents into the model, while nothing shifts or waits to
@@ -205,6 +208,7 @@ class ModelBridge {
   void check_stop_point(int index, const uint32_t* seen_words, const std::string& where);
   std::set<int> nodes_of(const Packet& request) const;
   bool any_in_flight() const;
+  std::string describe_power();
   uint64_t op_position(int index, int element, int op, int row) const;
   const std::vector<uint32_t>& run_elements(int index) const;
 
