@@ -210,6 +210,11 @@ covers, where it covers one.
    * - ``scan_efficiency_status_reads``
      - the same with a READ_STATUS from the TAP as often as the TAP carries one, each set measured
        against 95%
+   * - ``scan_capture_with_tap_reads``
+     - loads and captures streamed on the parallel port in MISR and compare mode, with READ_STATUS,
+       ECHO or READ_COUNTERS from the TAP updated while a capture waits. Every answer and unload is
+       checked against the model, captures answer in order, and the port clocks lost per round are
+       printed, not asserted
    * - ``repair_flow``
      - random repairable and unrepairable fault maps on every slot type in both modes, judged by the
        exhaustive solver. Repaired arrays rerun clean in the repaired view, before and after chain
