@@ -262,7 +262,6 @@ void ArrayModel::run_until_stop(const NodeModel& node_model) {
   int width = desc.width;
   int physical_width = width + 2;
   state = TMB_ARRAY_RUNNING;
-  granted = true;
 
   while (cursor.element < count) {
     uint32_t element_word = elements[cursor.element];

@@ -273,13 +273,6 @@ Packet Model::root(const Packet& request) {
     response.port = request.port;
     return response;
   };
-  auto started = [&](int array) {
-    const ArrayModel& model = *nodes[array / build.slots]->arrays[array % build.slots];
-    uint32_t state = model.visible_state();
-    return state == TMB_ARRAY_WAITING || state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
-           state == TMB_ARRAY_STOPPED || (model.in_flight && state == TMB_ARRAY_DONE);
-  };
-
   switch (request.opcode()) {
     case TMB_OP_ROOT_STATUS:
       return answer(TMB_ST_OK, {1u | (boot_error ? 2u : 0u), static_cast<uint32_t>(build.nodes) | (static_cast<uint32_t>(build.arrays()) << 8) |
@@ -314,19 +307,12 @@ Packet Model::root(const Packet& request) {
 
     case TMB_OP_SET_BUDGET: {
       if (payload.size() != 1 || (payload[0] >> 16)) return answer(TMB_ST_PARAM_ERROR, {budget});
-      uint32_t value = payload[0];
-      uint32_t in_use = 0;
-      for (int array = 0; array < build.arrays(); array++) {
-        if (started(array) && static_cast<uint32_t>(weight(array)) > value) return answer(TMB_ST_BUDGET_ERROR, {budget});
-        const ArrayModel& model = *nodes[array / build.slots]->arrays[array % build.slots];
-        uint32_t state = model.visible_state();
-        if (model.granted && (state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING || state == TMB_ARRAY_STOPPED)) {
-          in_use += weight(array);
-        }
-      }
-      if (value < in_use) return answer(TMB_ST_BUDGET_ERROR, {budget});
-      budget = value;
-      for (auto& node : nodes) node->budget_copy = value;
+      const BudgetCheck check = budget_check(payload[0]);
+      const BudgetVerdict verdict = check.verdict();
+      budget_undecided.reset();
+      if (verdict == BudgetVerdict::kEither) budget_undecided = check;
+      if (verdict != BudgetVerdict::kAccept) return answer(TMB_ST_BUDGET_ERROR, {budget});
+      settle_budget(true, payload[0]);
       return answer(TMB_ST_OK, {budget});
     }
 
@@ -344,8 +330,7 @@ Packet Model::root(const Packet& request) {
       for (int array = 0; array < build.arrays(); array++) {
         const ArrayModel& model = *nodes[array / build.slots]->arrays[array % build.slots];
         uint32_t state = model.visible_state();
-        bool holds = model.granted && (state == TMB_ARRAY_RUNNING || state == TMB_ARRAY_STOPPING ||
-                                       state == TMB_ARRAY_STOPPED);
+        bool holds = model.granted && model.in_flight && !model.may_be_done();
         if (holds) {
           granted[array / 32] |= 1u << (array % 32);
           in_use += weight(array);
@@ -419,6 +404,79 @@ Packet Model::root(const Packet& request) {
 
     default: return answer(TMB_ST_NOT_SUPPORTED, {});
   }
+}
+
+// POWER
+BudgetCheck Model::budget_check(uint32_t value) const {
+  BudgetCheck check;
+  check.value = value;
+  check.budget = budget;
+  for (int array = 0; array < build.arrays(); array++) {
+    const ArrayModel& model = *nodes[array / build.slots]->arrays[array % build.slots];
+    BudgetArray item;
+    item.weight = weight(array);
+    const uint32_t state = model.visible_state();
+    item.started = model.in_flight || (state != TMB_ARRAY_IDLE && state != TMB_ARRAY_DONE);
+    item.may_be_done = model.may_be_done();
+    item.granted = model.granted;
+    check.arrays.push_back(item);
+  }
+  return check;
+}
+
+void Model::settle_budget(bool accepted, uint32_t value) {
+  budget_undecided.reset();
+  if (!accepted) return;
+  budget = value;
+  for (auto& node : nodes) node->budget_copy = value;
+}
+
+static bool still_running(const BudgetArray& item, const std::vector<bool>& running, size_t index) {
+  return !item.may_be_done || (index < running.size() && running[index]);
+}
+
+uint64_t BudgetCheck::least_in_use(const std::vector<bool>& running) const {
+  uint64_t sum = 0;
+  for (size_t index = 0; index < arrays.size(); index++) {
+    const BudgetArray& item = arrays[index];
+    if (item.started && item.granted && still_running(item, running, index)) sum += item.weight;
+  }
+  return sum;
+}
+
+uint64_t BudgetCheck::most_in_use(const std::vector<bool>& running) const {
+  // Surely held weight plus the heaviest fitting set of the other started arrays, any of which may
+  // have been granted since or may still hold a grant whose release is on its way
+  const uint64_t held = least_in_use(running);
+  if (held >= budget) return held;
+  const size_t room = budget - held;
+  std::vector<bool> reachable(room + 1, false);
+  reachable[0] = true;
+  for (size_t index = 0; index < arrays.size(); index++) {
+    const BudgetArray& item = arrays[index];
+    if (!item.started || (item.granted && still_running(item, running, index))) continue;
+    const size_t weight = static_cast<size_t>(item.weight);
+    for (size_t total = room; total >= weight && weight > 0; total--) {
+      if (reachable[total - weight]) reachable[total] = true;
+    }
+  }
+  size_t most = room;
+  while (!reachable[most]) most--;
+  return held + most;
+}
+
+BudgetVerdict BudgetCheck::verdict(const std::vector<bool>& running) const {
+  int heaviest_running = 0;
+  int heaviest = 0;
+  for (size_t index = 0; index < arrays.size(); index++) {
+    const BudgetArray& item = arrays[index];
+    if (!item.started) continue;
+    heaviest = std::max(heaviest, item.weight);
+    if (still_running(item, running, index)) heaviest_running = std::max(heaviest_running, item.weight);
+  }
+  if (value < static_cast<uint32_t>(heaviest_running) || value < least_in_use(running)) return BudgetVerdict::kRefuse;
+  if (value >= static_cast<uint32_t>(heaviest) && value >= most_in_use(running)) return BudgetVerdict::kAccept;
+  return BudgetVerdict::kEither;
 }
 
 bool Model::any_started() const {

@@ -132,7 +132,7 @@ class ArrayModel {
   int stop_row = 0;
   bool timing_stop_possible = false;  // a stop decided at compare may come, at a point set by timing
   bool timing_stopped = false;        // the testbench saw such a stop; the model's run is complete
-  bool granted = false;
+  bool granted = false;               // the design showed a grant for this run, held until done or cleared
   bool in_flight = false;             // started and not yet seen done by the testbench
   uint64_t time = 0;
   RepairRegister repair;
@@ -157,6 +157,8 @@ class ArrayModel {
   void run_until_stop(const NodeModel& node_model);
   std::vector<uint32_t> status_words() const;
   uint32_t visible_state() const;
+  // The design may have ended the run, so the array may be DONE and its weight released
+  bool may_be_done() const { return in_flight && state == TMB_ARRAY_DONE && !timing_stopped; }
   int fifo_occupancy() const;
   const Record& fifo_record(int offset) const;
   uint32_t fail_cols() const;
@@ -272,6 +274,29 @@ class FramerModel {
   bool scan_ = false;
 };
 
+// POWER
+enum class BudgetVerdict { kAccept, kRefuse, kEither };
+
+// What a SET_BUDGET sees of each array when the model executes it. Only granted arrays hold weight, and
+// the weight in use never exceeds the budget, so the weight in use lies between the arrays that surely
+// still hold their grant and the heaviest set of possible holders that fits the budget.
+struct BudgetArray {
+  int weight = 0;
+  bool started = false;      // started and not seen done
+  bool may_be_done = false;  // the run may have ended in the design
+  bool granted = false;      // a grant was seen for this run
+};
+
+struct BudgetCheck {
+  uint32_t value = 0;
+  uint32_t budget = 0;
+  std::vector<BudgetArray> arrays;
+  // running marks arrays that the caller knows to be still running at the check (by elapsed time)
+  BudgetVerdict verdict(const std::vector<bool>& running = {}) const;
+  uint64_t least_in_use(const std::vector<bool>& running = {}) const;
+  uint64_t most_in_use(const std::vector<bool>& running = {}) const;
+};
+
 // WHOLE BLOCK
 class Model {
  public:
@@ -304,6 +329,12 @@ class Model {
   ChainCapture chain_capture;
   // Lets every started array run to its end or its next address breakpoint
   void settle();
+
+  // A SET_BUDGET whose outcome the rules leave to timing is answered as refused and kept here, and the
+  // caller applies the design's answer with settle_budget
+  std::optional<BudgetCheck> budget_undecided;
+  BudgetCheck budget_check(uint32_t value) const;
+  void settle_budget(bool accepted, uint32_t value);
 
   int weight(int array) const { return build.desc(array).weight(); }
   int rank_reset(int array) const;

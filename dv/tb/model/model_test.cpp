@@ -280,6 +280,68 @@ static void scan_cases() {
         "scan data with a bad crc is not shifted");
 }
 
+static void budget_cases() {
+  BuildConfig build = BuildConfig::small();
+  check(build.slot[0].weight() == 68 && build.slot[1].weight() == 68 && build.slot[2].weight() == 74 &&
+            build.slot[3].weight() == 36,
+        "small build weights 68, 68, 74 and 36");
+  Model model(build);
+  uint32_t seq = 0;
+  auto root = [&](uint32_t opcode, std::vector<uint32_t> payload) {
+    return model.execute(Packet::request(tmb_route_unicast(TMB_DEST_ROOT, 0), opcode, seq++, std::move(payload)));
+  };
+  auto start = [&](int array) {
+    NodeModel& node = *model.nodes[array / 4];
+    if (!node.configured) {
+      node.execute(Packet::request(tmb_route_unicast(node.node, 0), TMB_OP_CONFIG_ALG, seq++,
+                                   {1u, tmb_march_element(TMB_ORDER_UP, 1, std::vector<uint32_t>{2}.data())}));
+    }
+    return node.execute(Packet::request(tmb_route_unicast(node.node, 1u << (array % 4)), TMB_OP_START, seq++, {0, 0}));
+  };
+  auto status = [&](uint32_t value) { return root(TMB_OP_SET_BUDGET, {value}).status(); };
+
+  // Nothing started: any budget goes
+  check(status(175) == TMB_ST_OK && model.budget == 175, "budget 175 with nothing started");
+
+  // Arrays 14 and 13 granted and stopped, array 9 waiting behind them (142 + 68 does not fit 175)
+  check(start(14).status() == TMB_ST_OK && start(13).status() == TMB_ST_OK && start(9).status() == TMB_ST_OK,
+        "three starts under 175");
+  for (int array : {13, 14}) {
+    model.nodes[array / 4]->arrays[array % 4]->timing_stopped = true;
+    model.nodes[array / 4]->arrays[array % 4]->granted = true;
+  }
+  model.nodes[2]->arrays[1]->timing_stopped = true;
+  check(status(175) == TMB_ST_OK && !model.budget_undecided, "the budget in force is accepted with a waiting array");
+  check(status(150) == TMB_ST_OK && model.budget == 150, "a budget that still covers the stopped holders");
+  check(status(141) == TMB_ST_BUDGET_ERROR && !model.budget_undecided && model.budget == 150,
+        "a budget below the weight held by stopped arrays");
+  Packet power = root(TMB_OP_READ_POWER, {});
+  check(power.payload.size() == 4 && power.payload[1] == 142 && power.payload[2] == ((1u << 13) | (1u << 14)),
+        "READ_POWER of the two holders");
+
+  // The waiting array may run and finish once it is resumed: below its weight, timing decides
+  model.nodes[3]->arrays[2]->timing_stopped = false;
+  model.nodes[3]->arrays[2]->in_flight = false;
+  model.nodes[3]->arrays[2]->granted = false;
+  model.nodes[2]->arrays[1]->timing_stopped = false;
+  check(status(67) == TMB_ST_BUDGET_ERROR && !model.budget_undecided, "below the stopped holder");
+  check(status(68) == TMB_ST_BUDGET_ERROR && model.budget_undecided && model.budget_undecided->most_in_use() == 136,
+        "under 150 the waiting array may have joined the holder: left to timing");
+  model.settle_budget(true, 68);
+  check(status(68) == TMB_ST_OK && !model.budget_undecided, "under 68 the waiting array cannot join the holder");
+  model.nodes[3]->arrays[1]->timing_stopped = false;
+  check(status(40) == TMB_ST_BUDGET_ERROR && model.budget_undecided && model.budget == 68,
+        "two arrays that may have finished: left to timing");
+  const BudgetCheck undecided = *model.budget_undecided;
+  std::vector<bool> running(build.arrays(), false);
+  check(undecided.verdict() == BudgetVerdict::kEither && undecided.most_in_use() == 68 && undecided.least_in_use() == 0,
+        "weight in use 0 to 68");
+  running[9] = true;
+  check(undecided.verdict(running) == BudgetVerdict::kRefuse, "refused when array 9 is known to run");
+  model.settle_budget(true, 40);
+  check(model.budget == 40 && model.nodes[3]->budget_copy == 40 && !model.budget_undecided, "outcome applied");
+}
+
 int main() {
   secded_cases();
   repair_cases();
@@ -289,6 +351,7 @@ int main() {
   stop_cases();
   framer_cases();
   scan_cases();
+  budget_cases();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
