@@ -166,6 +166,7 @@ void ModelBridge::power_up(bool wait_for_boot) {
   outstanding_[0].clear();
   outstanding_[1].clear();
   harness.power_up();
+  budget_open_ = 0;
   make_model();
   seq_[0] = seq_[1] = 0;
   last_word_[0] = last_word_[1] = 0;
@@ -192,6 +193,7 @@ void ModelBridge::core_reset_assert() {
 
 void ModelBridge::core_reset_release() {
   harness.set_rst_n(true);
+  budget_open_ = 0;
   make_model();
   seq_[0] = seq_[1] = 0;
   last_word_[0] = last_word_[1] = 0;
@@ -225,6 +227,12 @@ void ModelBridge::tap_reset_tms(const std::function<void()>& at_release) {
 void ModelBridge::forget_outstanding(int port) {
   std::deque<Outstanding>& list = outstanding_[port];
   stale_allowance_[port] += list.size();
+  for (const Outstanding& item : list) {
+    if (!item.budget_check) continue;
+    budget_open_--;
+    harness.check(false, "the answer to " + item.request.describe() +
+                             ", whose outcome timing decides, was dropped, so the model's budget is not known");
+  }
   list.clear();
 
   // Answers nobody claimed belong to the old session, whose sequence numbers come round again
@@ -427,9 +435,21 @@ void ModelBridge::execute(Outstanding& item) {
     for (int i = 0; i < build_.arrays(); i++) stopped_before.push_back(array(i).timing_stopped);
   }
 
+  // The model's budget is not known until an undecided SET_BUDGET is answered
+  if (budget_open_ > 0 && (opcode == TMB_OP_START || opcode == TMB_OP_SET_BUDGET || opcode == TMB_OP_READ_POWER ||
+                           opcode == TMB_OP_ROOT_STATUS || opcode == TMB_OP_READ_STATUS)) {
+    harness.check(false, request.describe() + " was sent before the answer to a SET_BUDGET whose outcome timing "
+                                              "decides, so the model cannot predict it");
+  }
+
   item.prediction = model_->execute(request);
   item.prediction.port = item.port;
   item.executed = true;
+  if (opcode == TMB_OP_SET_BUDGET && model_->budget_undecided) {
+    item.budget_check = model_->budget_undecided;
+    for (int i = 0; i < build_.arrays(); i++) item.earliest_done.push_back(watches_[i].earliest_done);
+    budget_open_++;
+  }
 
   // Arrays that acted
   std::vector<int> acted;
@@ -458,9 +478,11 @@ void ModelBridge::execute(Outstanding& item) {
         if (opcode == TMB_OP_START) {
           watch.elements = model_->nodes[index / build_.slots]->elements;
           watch.stride_log2 = model_->nodes[index / build_.slots]->stride_log2;
+          watch.earliest_done = item.queued + algorithm_cycles(watch.elements, build_.desc(index).depth);
         }
         break;
       case TMB_OP_RESUME:
+        watch.earliest_done = 0;
         watch.exact_stop_seen = false;
         watch.stop_command = false;
         watch.stop_counted = false;
@@ -526,6 +548,7 @@ void ModelBridge::compare(const Outstanding& item, const Packet& seen) {
     case TMB_OP_READ_STATUS: compare_status(item, seen); return;
     case TMB_OP_READ_FAIL: compare_read_fail(item, seen); return;
     case TMB_OP_READ_POWER: compare_power(item, seen); return;
+    case TMB_OP_SET_BUDGET: compare_budget(item, seen); return;
     case TMB_OP_READ_COUNTERS: compare_counters(item, seen); return;
     case TMB_OP_STOP: compare_stop(const_cast<Outstanding&>(item), seen); return;
     case TMB_OP_READ_RA: compare_read_ra(item, seen); return;
@@ -738,6 +761,8 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
         return;
     }
   }
+
+  note_grant(index, seen);
 
   if (exact) {
     // Stop cause and point: the model's, or those seen at the latest stop when timing decided it
@@ -956,6 +981,65 @@ void ModelBridge::compare_power(const Outstanding& item, const Packet& seen) {
                 "READ_POWER weight in use " + std::to_string(seen.payload[1]) + ", granted weights sum to " +
                     std::to_string(weight) + " with " + std::to_string(releasing) + " of finished arrays, budget " +
                     std::to_string(seen.payload[0]));
+}
+
+// An array that issued an operation in its run was granted, and it holds the grant until DONE or
+// CLEAR_STATUS. A STOP met before the first operation proves nothing, because a waiting array can
+// stop without a grant.
+void ModelBridge::note_grant(int index, const uint32_t* seen_words) {
+  ArrayModel& target = array(index);
+  if (!target.in_flight || target.granted) return;
+  const uint32_t state = field(seen_words[0], 0, 3);
+  const uint32_t cause = field(seen_words[0], 8, 3);
+  bool issued = state == TMB_ARRAY_RUNNING;
+  if (state == TMB_ARRAY_STOPPED) {
+    const uint64_t point = op_position(index, static_cast<int>(field(seen_words[0], 16, 4)),
+                                       static_cast<int>(field(seen_words[0], 20, 3)),
+                                       static_cast<int>(field(seen_words[1], 0, 12)));
+    issued = (cause != TMB_STOP_NONE && cause != TMB_STOP_COMMAND) || point > 0 || field(seen_words[2], 0, 16) != 0;
+  }
+  if (issued) target.granted = true;
+}
+
+// SET_BUDGET: the model's verdict, or when timing decides, either answer, judged again with the
+// arrays that cannot have finished by the time the answer came
+void ModelBridge::compare_budget(const Outstanding& item, const Packet& seen) {
+  const std::string where = "response to " + item.request.describe();
+  if (!item.budget_check) {
+    same(item.prediction, seen, where);
+    return;
+  }
+  budget_open_--;
+  const BudgetCheck& check = *item.budget_check;
+  std::vector<bool> running;
+  for (uint64_t cycle : item.earliest_done) running.push_back(cycle > harness.cycle());
+  const BudgetVerdict verdict = check.verdict(running);
+  Packet accepted = Packet::response(item.prediction.route, item.request.opcode(), item.request.seq(), TMB_ST_OK,
+                                     {check.value});
+  accepted.port = item.port;
+  const Packet& refused = item.prediction;
+  const std::string range = "weight in use " + std::to_string(check.least_in_use(running)) + " to " +
+                            std::to_string(check.most_in_use(running)) + " under a budget of " +
+                            std::to_string(check.budget);
+  switch (verdict) {
+    case BudgetVerdict::kAccept:
+      if (same(accepted, seen, where + " (" + range + ")")) model_->settle_budget(true, check.value);
+      return;
+    case BudgetVerdict::kRefuse:
+      same(refused, seen, where + " (" + range + ")");
+      model_->settle_budget(false, check.value);
+      return;
+    default:
+      break;
+  }
+  if (seen == accepted || seen == refused) {
+    budget_timing_++;
+    harness.note(where + " answered " + (seen == accepted ? "OK" : "BUDGET_ERROR") +
+                 ", an outcome left to timing (" + range + ")");
+    model_->settle_budget(seen == accepted, check.value);
+    return;
+  }
+  same(refused, seen, where + " (OK or BUDGET_ERROR allowed, " + range + ")");
 }
 
 void ModelBridge::compare_counters(const Outstanding& item, const Packet& seen) {
@@ -1281,6 +1365,9 @@ bool ModelBridge::stream_complete(int index, std::string& reason) {
 
 void ModelBridge::finish() {
   poll();
+  if (budget_timing_ > 0) {
+    harness.note(std::to_string(budget_timing_) + " SET_BUDGET answer(s) whose outcome timing decided");
+  }
   for (int port = 0; port < 2; port++) {
     const std::deque<Outstanding>& list = outstanding_[port];
     harness.check(list.empty(), std::to_string(list.size()) + " " + (port == kParallel ? "parallel" : "TAP") +

@@ -62,6 +62,7 @@ struct ArrayWatch {
   uint64_t done_cycle = 0;       // cycle of the READ_STATUS that first showed DONE
   uint32_t run_cycles = 0;       // run cycles reported with DONE
   uint64_t start_queued = 0;     // cycle the START was queued
+  uint64_t earliest_done = 0;    // no DONE before this cycle, from the run's length (zero after a RESUME)
   std::map<size_t, bool> returned;  // FIFO stream positions returned by READ_FAIL
   std::vector<uint32_t> elements;    // algorithm of the run, which the node may replace once it is done
   int stride_log2 = 0;
@@ -82,6 +83,8 @@ struct Outstanding {
   uint64_t counter_low[2] = {0, 0};  // READ_COUNTERS: history keys of each port when it was accepted
   std::vector<std::vector<uint32_t>> scan_reports;  // SCAN_READ: the reports it may return
   std::vector<bool> started_before;  // READ_POWER: arrays started and not seen done when it was executed
+  std::optional<BudgetCheck> budget_check;  // SET_BUDGET whose outcome the model left to timing
+  std::vector<uint64_t> earliest_done;      // and the earliest DONE of each array when it was executed
 };
 
 // A port's nine counters in the model after a word, keyed by the parallel port's word count or by the
@@ -175,6 +178,7 @@ class ModelBridge {
   // COMPARISON LOG
   uint64_t compared() const { return compared_; }
   uint64_t refused_words() const { return refused_; }  // TAP words repeated because in_ready was 0
+  uint64_t budget_timing_answers() const { return budget_timing_; }  // SET_BUDGET answers timing decided
   bool verbose = false;
   // The test predicts every STOP answer at the end of a run through the model's nodes, so a refusal
   // that the model did not predict is an error
@@ -192,6 +196,8 @@ class ModelBridge {
                            bool stopped_at_request, const std::string& where);
   void compare_read_fail(const Outstanding& item, const Packet& seen);
   void compare_power(const Outstanding& item, const Packet& seen);
+  void compare_budget(const Outstanding& item, const Packet& seen);
+  void note_grant(int index, const uint32_t* seen_words);
   void compare_counters(const Outstanding& item, const Packet& seen);
   void compare_root_status(const Outstanding& item, const Packet& seen);
   void compare_stop(Outstanding& item, const Packet& seen);
@@ -227,6 +233,8 @@ class ModelBridge {
   uint64_t compared_ = 0;
   uint64_t scan_packets_ = 0;
   uint64_t refused_ = 0;
+  int budget_open_ = 0;  // SET_BUDGET requests whose outcome is left to timing and not yet answered
+  uint64_t budget_timing_ = 0;
 };
 
 // FORMAT HELPERS
