@@ -100,9 +100,9 @@ First review
      - Lowering the budget below a waiting array's weight strands it.
      - minor
      - Such a budget write is refused.
-     - ``budget_refused``. ``random_traffic`` (seed 1, small build) fails on two SET_BUDGET writes that
-       the RTL accepts where the model refuses them. Whether the RTL accepted a budget below a started
-       array's weight has not been found
+     - ``budget_refused``, and the root bench's write of the budget in force while an array waits
+       beside the weight in use. ``random_traffic`` keeps the budget in force while arrays wait and
+       run
    * - L7
      - A two-stage scheduler grants one array twice or overspends.
      - minor
