@@ -24,8 +24,9 @@ generated C, the verifiers and their logs. A run passes only when the verifier
 exits with 0 and prints ``No error found``. Every cover point in a model must
 be reached, because Rumur reports a cover point that is never hit as an error.
 
-Constants select the rejected rules (``SCAN_TAIL_RETURN`` and
-``CAPTURE_TAG`` in the ring model, ``RETRY_KEEPS_ACK`` in the pipeline model).
+Constants select the rejected rules (``SCAN_TAIL_RETURN``, ``CAPTURE_TAG``
+and ``PARK_REFENCE`` in the ring model, ``RETRY_KEEPS_ACK`` in the pipeline
+model).
 The shipped value is the adopted rule. The same make run builds a copy of the
 model with each constant flipped and passes only if that copy reports its
 counterexample, so the check that catches the rejected rule is shown to work
@@ -42,36 +43,40 @@ Results of ``make -C model`` on one core (the verifiers run single-threaded):
      - time
      - result
    * - ring
-     - 4,853,896
-     - 27,336,976
-     - 212 s
-     - no error, all 14 cover points hit
+     - 4,477,587
+     - 27,413,040
+     - 245 s
+     - no error, all 17 cover points hit
    * - pipeline
      - 902,427
      - 4,285,015
-     - 60 s
+     - 76 s
      - no error, all 8 cover points hit
    * - ring, ``SCAN_TAIL_RETURN`` false
-     - 12,441
-     - 46,752
+     - 9,115
+     - 34,210
      - 1 s
      - capture strobe precedes a scan load (expected)
    * - ring, ``CAPTURE_TAG`` false
-     - 217,194
-     - 865,184
-     - 7 s
-     - capture strobe precedes a scan load (expected)
+     - 87,404
+     - 344,140
+     - 2 s
+     - scan load shifted before the capture ahead of it (expected)
+   * - ring, ``PARK_REFENCE`` false
+     - 103,005
+     - 483,725
+     - 3 s
+     - root command runs before an injected ring command is answered (expected)
    * - pipeline, ``RETRY_KEEPS_ACK`` false
      - 14,223
      - 62,069
      - 1 s
      - fail record lost, duplicated or out of order (expected)
 
-The whole make run took 7 min 40 s from a clean build folder, compiles
-included, with two Verilator builds running beside it. The ring check alone
-took 175 s on a quieter machine, so its time varies by more than half with the
-load and stays within the 300 s limit only with about 20 s to spare on a busy
-machine. The pipeline check took 67 s in an earlier run.
+The run ran on two cores that a top-level test list shared with it.
+Earlier versions of the ring check took between 175 s and 279 s with the load,
+so it stays within the 300 s limit only with little to spare on a busy
+machine.
 
 Ring model
 ----------
@@ -131,7 +136,10 @@ The model contains:
   from its head to its tail. A scan head may be injected while the root holds
   SCAN_CAPTURE, and carries the number of captures taken from the framers
   ahead of it. The injection parks one SCAN_CAPTURE while the root holds
-  another, and the root takes the parked one when it is free.
+  another, and also while the root is idle and ring commands wait for their
+  answers, in which case it never goes to the root directly. The root takes the
+  parked one when it is free. While a TAP ring command waits for the fence,
+  the parallel port's SCAN_CAPTURE is not taken.
 - Routers. The local copy and the forwarded copy of a flit proceed
   independently, and the flit leaves the buffer when both are done. Local
   delivery of a scan head waits while the node controller holds a scan-class
@@ -214,8 +222,10 @@ next pattern staged behind a slice that waits to shift, a scan head held with
 both slots taken while a capture waits, a scan head held behind a scan command, a forwarded copy leaving before the
 local one, an aborted slice dropped while the slice ahead of it waits to
 shift, another response reaching the merge unit between the parts of a
-multicast, a scan load staged two captures ahead of its node, and a capture
-parked while the root holds another.
+multicast, a scan load staged two captures ahead of its node, a capture
+parked while the root holds another, a capture parked while ring commands wait
+for their answers, scan data injected while a TAP command waits for a
+capture, and a parallel SCAN_CAPTURE waiting while a TAP command waits.
 
 The ring model leaves out the following:
 
@@ -235,8 +245,14 @@ The ring model leaves out the following:
 - The framer's CRC, length and sequence checks and their error responses,
   except the response to an aborted scan packet.
 - Read-type commands, scan unload and the power sideband.
+- Aborted scan packets other than the second. Only the second scan packet
+  may end in an aborted tail, which keeps the ring check within its time
+  limit. With every packet free to abort, the check passed with 6,541,830
+  states in 353 s, on two cores shared with a Verilator build.
 - Fairness. The arbiter and routers choose freely, so starvation is not
-  checked, only deadlock.
+  checked, only deadlock. The rule that holds the parallel port's
+  SCAN_CAPTURE while a TAP command waits is in the model, but the bound it
+  gives on the TAP command's wait is not checked.
 - Two live merge entries. With one entry and the TAP's one-response egress
   buffer, the two multicasts are never outstanding together, so parts of
   different multicasts never interleave. Parts of a multicast do interleave
@@ -421,7 +437,12 @@ Staging by a level from the root
   and keep their idle flags set. Its tail comes back, the fence clears, and
   the strobe fires before nodes 1 and 2 have shifted packet 1. The adopted
   rule has the injection tag each scan packet with the number of captures
-  taken before it, so the boundary travels with the data.
+  taken before it, so the boundary travels with the data. Since a capture
+  also parks behind unanswered ring commands, the model finds a shorter
+  trace first (26 steps). The parallel port sends the scan setup, scan packet
+  1 and SCAN_CAPTURE, which is parked while the setup is on the ring, so the
+  root holds no capture and no level is raised. Scan packet 2 then reaches
+  node 0, which shifts it right after packet 1, before the capture's strobe.
 
 READ_FAIL after a lost command
   "A host that lost a response reads again with zero" is safe only when the
@@ -456,6 +477,20 @@ Slot budget in the raw view (not model-checked)
   in the raw view. An element that reads row 0 or 1 several times per address
   (r0, r0, r0 needs 10 slots over 5 clocks) stalls unless the loop is 4
   clocks or shorter.
+
+Parked capture with its earlier fence
+  Before a capture could be parked with the root idle, a parked capture had
+  always met a clear fence, since no ring command is injected while the root
+  holds a capture. A capture now also parks behind ring commands that wait
+  for their answers, so that the scan data behind it is not held. With
+  ``PARK_REFENCE`` false, the park hands its capture straight to the root's
+  tail wait, and the model finds a 29-step trace. The parallel port sends the
+  scan setup to nodes 0 and 1, a scan packet with a pass tail and
+  SCAN_CAPTURE. The capture is parked while the setup is on the ring, goes to
+  the root, sees the packet's tail come back and every slice shift, and
+  strobes before the setup's merged response is queued. The adopted rule has
+  the capture wait for the fence again when it leaves the park. This case has
+  no directed test yet.
 
 Rules for the specification
 ---------------------------

@@ -30,13 +30,13 @@ endef
 .SECONDARY:
 
 .PHONY: all check counterexamples ring pipeline ring_no_tail_return ring_level_hold \
-	pipeline_retry_zero clean
+	ring_park_no_fence pipeline_retry_zero clean
 
 all: check counterexamples
 
 check: ring pipeline
 
-counterexamples: ring_no_tail_return ring_level_hold pipeline_retry_zero
+counterexamples: ring_no_tail_return ring_level_hold ring_park_no_fence pipeline_retry_zero
 
 ring: $(BUILD_DIR)/ring
 	$(call run_checker,ring)
@@ -48,7 +48,10 @@ ring_no_tail_return: $(BUILD_DIR)/ring_no_tail_return
 	$(call run_counterexample,ring_no_tail_return,capture strobe precedes a scan load)
 
 ring_level_hold: $(BUILD_DIR)/ring_level_hold
-	$(call run_counterexample,ring_level_hold,capture strobe precedes a scan load)
+	$(call run_counterexample,ring_level_hold,scan load shifted before the capture ahead of it)
+
+ring_park_no_fence: $(BUILD_DIR)/ring_park_no_fence
+	$(call run_counterexample,ring_park_no_fence,root command runs before an injected ring command is answered)
 
 pipeline_retry_zero: $(BUILD_DIR)/pipeline_retry_zero
 	$(call run_counterexample,pipeline_retry_zero,duplicated or out of order)
@@ -62,6 +65,10 @@ $(BUILD_DIR)/ring_no_tail_return.m: ring.m | $(BUILD_DIR)
 $(BUILD_DIR)/ring_level_hold.m: ring.m | $(BUILD_DIR)
 	sed 's/^\(  CAPTURE_TAG *: *\)true;/\1false;/' $< > $@
 	grep -q '^  CAPTURE_TAG *: *false;' $@
+
+$(BUILD_DIR)/ring_park_no_fence.m: ring.m | $(BUILD_DIR)
+	sed 's/^\(  PARK_REFENCE *: *\)true;/\1false;/' $< > $@
+	grep -q '^  PARK_REFENCE *: *false;' $@
 
 $(BUILD_DIR)/pipeline_retry_zero.m: pipeline.m | $(BUILD_DIR)
 	sed 's/^\(  RETRY_KEEPS_ACK *: *\)true;/\1false;/' $< > $@
@@ -84,7 +91,8 @@ $(BUILD_DIR):
 # Only the models' own outputs, because the build folder may be shared.
 clean:
 	rm -f $(addprefix $(BUILD_DIR)/,ring ring.c ring.log pipeline pipeline.c pipeline.log) \
-	  $(addprefix $(BUILD_DIR)/,$(addsuffix .m,ring_no_tail_return ring_level_hold pipeline_retry_zero)) \
+	  $(addprefix $(BUILD_DIR)/,$(addsuffix .m,ring_no_tail_return ring_level_hold ring_park_no_fence pipeline_retry_zero)) \
 	  $(addprefix $(BUILD_DIR)/,ring_no_tail_return ring_no_tail_return.c ring_no_tail_return.log) \
 	  $(addprefix $(BUILD_DIR)/,ring_level_hold ring_level_hold.c ring_level_hold.log) \
+	  $(addprefix $(BUILD_DIR)/,ring_park_no_fence ring_park_no_fence.c ring_park_no_fence.log) \
 	  $(addprefix $(BUILD_DIR)/,pipeline_retry_zero pipeline_retry_zero.c pipeline_retry_zero.log)

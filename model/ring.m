@@ -27,6 +27,12 @@ const
   -- capture waits, as a level from the root would.
   CAPTURE_TAG : true;
 
+  -- A capture that meets ring commands not yet answered, with the root idle,
+  -- is parked so that the scan data behind it goes on, and it waits for their
+  -- answers when it leaves the park. Set to false to hand a parked capture to
+  -- the root with the fence it met when it was parked.
+  PARK_REFENCE : true;
+
 type
   node_t   : 0..NODES-1;
   rlink_t  : 1..NODES;            -- response input of node i, NODES is the merge unit
@@ -268,6 +274,14 @@ end;
 function capture_open() : boolean;
 begin
   return root_phase != RT_IDLE & script_op(root_port, root_seq) = OP_CAPTURE;
+end;
+
+-- A ring command of the TAP port that the fence holds. The injection takes no
+-- root command of the parallel port while it waits.
+function tap_held() : boolean;
+begin
+  return fr_state[TAP] = FR_STORED & is_ring_cmd(script_op(TAP, fr_seq[TAP])) &
+    (root_phase != RT_IDLE | park_valid);
 end;
 
 function merge_free() : boolean;
@@ -516,9 +530,11 @@ ruleset p : port_t do
     undefine fr_seq[p];
   end;
 
+  -- A capture that meets ring commands not yet answered goes to the park instead.
   rule "root takes command"
     fr_state[p] = FR_STORED & is_root_cmd(script_op(p, fr_seq[p])) &
-    root_phase = RT_IDLE & !park_valid & !arb_lock
+    root_phase = RT_IDLE & !park_valid & !arb_lock &
+    (script_op(p, fr_seq[p]) != OP_CAPTURE | outstanding = 0)
   ==>
   begin
     root_phase := RT_FENCE;
@@ -533,10 +549,12 @@ ruleset p : port_t do
     undefine fr_seq[p];
   end;
 
-  -- The injection holds one more capture while the root holds one, so the loads behind it go on.
+  -- The injection holds one more capture while the root holds one or ring commands wait for their
+  -- answers, so the loads behind it go on.
   rule "injection parks capture"
     fr_state[p] = FR_STORED & script_op(p, fr_seq[p]) = OP_CAPTURE &
-    capture_open() & !park_valid & !arb_lock
+    (capture_open() | (root_phase = RT_IDLE & outstanding > 0)) & !park_valid & !arb_lock &
+    !(p = PAR & tap_held())
   ==>
   begin
     park_valid := true;
@@ -553,7 +571,13 @@ rule "root takes parked capture"
   park_valid & root_phase = RT_IDLE
 ==>
 begin
-  root_phase := RT_FENCE;
+  if PARK_REFENCE then
+    root_phase := RT_FENCE;
+  elsif SCAN_TAIL_RETURN then
+    root_phase := RT_TAILS;
+  else
+    root_phase := RT_NODES;
+  end;
   root_port := park_port;
   root_seq := park_seq;
   cap_ahead := park_ahead;
@@ -582,10 +606,11 @@ begin
   fr_state[PAR] := FR_BODY;
 end;
 
--- A tail that is not a pass stands for idle limit expiry or a CRC failure.
+-- A tail that is not a pass stands for idle limit expiry or a CRC failure. Only
+-- the second scan packet may fail, which keeps the run within its time limit.
 ruleset pass : boolean do
   rule "inject scan tail"
-    fr_state[PAR] = FR_BODY & ccred[0] > 0
+    fr_state[PAR] = FR_BODY & ccred[0] > 0 & (pass | scan_index(fr_seq[PAR]) = 1)
   ==>
   var f : cflit_t;
       none : mask_t;
@@ -644,6 +669,7 @@ rule "capture strobe"
 ==>
 var none : mask_t;
 begin
+  check_fence();
   for n : node_t do
     for k : scan_t do
       if k < scan_inj & scan_gen[k] < cap_gen & scan_pass[k] & !scan_fin[n][k] then
@@ -889,7 +915,7 @@ invariant "egress slots conserved"
 invariant "no ring injection while a root command other than capture runs"
   root_phase != RT_IDLE & !capture_open() -> !arb_lock;
 
-invariant "a parked capture waits only behind a capture"
+invariant "a parked capture waits only behind a capture or ring commands"
   park_valid -> (capture_open() | root_phase = RT_IDLE);
 
 invariant "a staged slice waits for at most the next two strobes"
@@ -936,6 +962,16 @@ cover "scan load staged two captures ahead of its node"
 
 cover "capture parked while the root holds another"
   park_valid & capture_open();
+
+cover "capture parked while ring commands wait for their answers"
+  park_valid & root_phase = RT_IDLE & outstanding > 0;
+
+cover "scan data injected while a TAP command waits for a capture"
+  tap_held() & fr_state[PAR] = FR_BODY & capture_open();
+
+cover "parallel capture waits while a TAP command waits"
+  tap_held() & fr_state[PAR] = FR_STORED & script_op(PAR, fr_seq[PAR]) = OP_CAPTURE &
+  capture_open() & !park_valid;
 
 cover "scan head stalls with both halves full while a capture waits"
   capture_open() &
