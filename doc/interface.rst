@@ -486,8 +486,14 @@ A root command is a fence for the whole block. It waits until every ring command
 either port has been answered, and no ring packet is injected from either port while it waits or runs.
 So a fuse program follows earlier repair-register writes, and a budget change follows earlier starts.
 SCAN_CAPTURE is the one exception. Scan data packets may be injected while the root holds it, and
-ring commands may not. The injection also takes one more SCAN_CAPTURE while the root holds one, and
-keeps it until the root has answered the first (see Scan).
+ring commands may not. The injection also parks one more SCAN_CAPTURE, which passes to the root once
+the root is free and every ring command injected before it has been answered (see Scan).
+
+A ring command from the TAP port that the fence holds is left in its framer, so the parallel port's
+scan data is injected past it. While it waits, the injection takes no root command from the parallel
+port, SCAN_CAPTURE included, so the TAP command waits only for the root commands held, parked or
+already taken when it arrived. A ring command from the parallel port waits inside the injection and
+holds the packets of both ports behind it.
 
 Scan data packets are posted. They travel the whole ring and return to the root, which counts their
 tails. A node takes its slice of a scan data packet when it is the packet's unicast destination or is in
@@ -1218,12 +1224,13 @@ vector of the same size. SCAN_READ returns the node's unload report, given under
 Capture
 """""""
 
-SCAN_CAPTURE is a root command. Like every root command it waits at the injection until every ring
-command injected before it has been answered, and no ring command is injected until it has been
-answered. Scan data packets are not held by it. A SCAN_CAPTURE that reaches the injection while the
-root holds another is taken into a one-entry park, so the scan data behind it goes on, and it passes
-to the root once the first has been answered. A third SCAN_CAPTURE waits at the injection until the
-park is free, and holds every packet behind it. Once the root has taken the capture, it waits until the
+SCAN_CAPTURE is a root command. Like every root command it runs only after every ring command
+injected before it has been answered, and no ring command is injected until it has been answered.
+Scan data packets are not held by it. A SCAN_CAPTURE that reaches the injection while the root holds
+another, or while a ring command injected before it is still unanswered, is taken into a one-entry
+park, so the scan data behind it goes on. It passes to the root once the root is free and those ring
+commands have been answered. A SCAN_CAPTURE that finds the park taken waits at the injection, and
+holds every packet behind it. Once the root has taken the capture, it waits until the
 tail of every scan packet injected before the capture has returned round the ring, then until every
 node's scan-idle flag has been seen set for 4 consecutive clocks after its two-register sideband delay,
 and then sends one strobe. Every node gives its capture pulses with scan enable low on the same clock,
@@ -1252,9 +1259,17 @@ the capture's strobe:
   (in the large build, until the current pattern's last packet starts to shift). The ring, the
   injection and the parallel port's input stall behind it meanwhile,
 - ring commands from either port wait at the injection until the held and the parked capture have been
-  answered. The injection takes packets one at a time in its arbitration order, so a ring command
-  taken while a capture waits also holds every packet after it, scan data included. Loads overlap the
-  wait only while neither port sends a ring command.
+  answered. A TAP ring command waits in its framer, so the parallel port's loads go on past it, but
+  the parallel port's next SCAN_CAPTURE then waits at the injection until the TAP command has been
+  injected, and holds the loads behind it. A ring command of the parallel port waits inside the
+  injection and holds every packet behind it.
+
+A waiting TAP command never goes ahead of a parked SCAN_CAPTURE. The next pattern's loads, injected
+behind the parked capture, can fill both halves at a node and stall the command channel until the
+capture's strobe, so a command injected behind them would not be answered, and the capture would wait
+for that answer. A capture leaving the park waits for the answers of the ring commands injected
+before it, because it may have been parked while they were on the ring. The ring protocol model finds
+a strobe ahead of such an answer when the park hands its capture straight to the root.
 
 When the captures are sent on the parallel port with the loads, the third pattern's load may reach the
 nodes before the first strobe, because the second SCAN_CAPTURE waits in the park. The fourth pattern's
