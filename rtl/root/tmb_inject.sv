@@ -98,24 +98,35 @@ module tmb_inject
   logic   a_space;
   epoch_t packet_epoch;
   logic   expect_command;
+  logic   tap_hold;
+  logic   parallel_hold;
+  logic   tap_open;
+  logic   parallel_open;
+  logic   select_open;
+
+  // A held port's head is left in its framer, so the other port's packets are not queued behind it
+  assign tap_open = tap_valid && !tap_hold;
+  assign parallel_open = parallel_valid && !parallel_hold;
 
   always_comb begin
+    select_open = 1'b1;
     if (lock_valid) begin
       select_port = lock_port;
-    end else if (parallel_valid && tap_valid) begin
+    end else if (parallel_open && tap_open) begin
       select_port = (last_port == PORT_PARALLEL) ? PORT_TAP : PORT_PARALLEL;
-    end else if (tap_valid) begin
+    end else if (tap_open) begin
       select_port = PORT_TAP;
     end else begin
       select_port = PORT_PARALLEL;
+      select_open = !parallel_hold;
     end
   end
 
   assign in_valid = (select_port == PORT_TAP) ? tap_valid : parallel_valid;
   assign in_flit = (select_port == PORT_TAP) ? tap_flit : parallel_flit;
-  assign in_accept = in_valid && a_space;
-  assign parallel_ready = a_space && (select_port == PORT_PARALLEL);
-  assign tap_ready = a_space && (select_port == PORT_TAP);
+  assign in_accept = in_valid && a_space && select_open;
+  assign parallel_ready = a_space && select_open && (select_port == PORT_PARALLEL);
+  assign tap_ready = a_space && select_open && (select_port == PORT_TAP);
 
   always_comb begin
     in_tagged = in_flit;
@@ -233,8 +244,10 @@ module tmb_inject
   assign scan_clear = ring_clear || capture_held;
   assign packet_clear = class_scan ? scan_clear : ring_clear;
 
-  // A SCAN_CAPTURE that meets a capture held by the root goes to the park
-  assign park_start = class_known && class_capture && capture_held && !park_valid;
+  // A SCAN_CAPTURE that meets a capture held by the root, or ring commands not yet answered, goes
+  // to the park
+  assign park_start = class_known && class_capture && (capture_held || !outstanding_zero) &&
+      !park_valid;
 
   always_comb begin
     b_to_ring = 1'b0;
@@ -243,7 +256,7 @@ module tmb_inject
     alloc_valid = 1'b0;
     if (b_valid && b_flit.first) begin
       if (class_known && class_root) begin
-        b_to_park = park_start && outstanding_zero;
+        b_to_park = park_start;
         b_root_valid = outstanding_zero && !park_valid && !park_start;
       end else if (class_known && credit_ok && packet_clear) begin
         alloc_valid = b_multicast;
@@ -355,6 +368,50 @@ module tmb_inject
     end
   end
 
+  // RING COMMAND WAIT
+  // A TAP ring command that the fence would hold is left in its framer, so the parallel port's
+  // scan data is not queued behind it. While it waits, no root command is taken from the parallel
+  // port, so it waits only for the root commands held, parked or queued when it arrived.
+  // The holds are registered a clock ahead from the heads' route words, which tell a root command
+  // from a ring packet. Only the TAP port never carries scan data, so only its ring packets are
+  // held. A head seen for the first time is held for that clock when it could be one to hold, and
+  // the clock after a head is taken is always locked, because every packet has at least two flits.
+  logic   tap_ring_head;
+  logic   tap_root_head;
+  logic   parallel_ring_head;
+  logic   root_queued;
+  logic   fence_next;
+
+  // Route views, of which only the destination is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  route_t tap_route;
+  route_t parallel_route;
+  route_t a_route;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tap_route = route_t'(tap_flit.data);
+  assign parallel_route = route_t'(parallel_flit.data);
+  assign a_route = route_t'(a_flit.data);
+
+  assign tap_ring_head = tap_valid && tap_flit.first && (tap_route.dest != DEST_ROOT);
+  assign tap_root_head = tap_valid && tap_flit.first && (tap_route.dest == DEST_ROOT);
+  assign parallel_ring_head = parallel_valid && parallel_flit.first &&
+      (parallel_route.dest != DEST_ROOT);
+
+  assign root_queued = (a_valid && a_flit.first && (a_route.dest == DEST_ROOT)) ||
+      (b_valid && b_flit.first && (b_route.dest == DEST_ROOT));
+  assign fence_next = root_busy || root_claim || park_valid || root_queued;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tap_hold <= 1'b0;
+      parallel_hold <= 1'b0;
+    end else begin
+      tap_hold <= fence_next && !tap_root_head;
+      parallel_hold <= tap_ring_head && fence_next && !parallel_ring_head;
+    end
+  end
+
   // CAPTURE PASSING
   // Scan data may pass a SCAN_CAPTURE that the root holds or that waits in the park. Scan packets
   // come only from the parallel port, whose epoch is always zero, and have no response on the
@@ -374,7 +431,7 @@ module tmb_inject
     end else begin
       if (b_to_root && b_flit.first) begin
         capture_held <= class_capture;
-      end else if (park_handover) begin
+      end else if (capture_parked || park_handover) begin
         capture_held <= 1'b1;
       end else if (ring_clear) begin
         capture_held <= 1'b0;

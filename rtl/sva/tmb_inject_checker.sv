@@ -16,12 +16,15 @@ module tmb_inject_checker
     input logic                       tap_valid,
     input logic                       tap_ready,
     input flit_t                      tap_flit,
+    input logic                       tap_hold,
+    input logic                       parallel_hold,
     input logic                       b_root_valid,
     input logic                       root_ready,
     input logic                       b_to_root,
     input logic                       b_to_ring,
     input logic                       b_to_park,
     input logic                       park_valid,
+    input logic                       park_handover,
     input flit_t                      b_flit,
     input logic                       class_scan,
     input logic                       root_busy,
@@ -85,14 +88,18 @@ module tmb_inject_checker
   else $error("tmb_inject: TAP framer broke packet framing");
 
   // FAIRNESS
-  // A port whose packet waited while the other port started one is served next.
+  // A port whose packet waited, not held, while the other port started one is served next.
   logic parallel_passed;
   logic tap_passed;
   logic parallel_start;
   logic tap_start;
+  logic parallel_free;
+  logic tap_free;
 
   assign parallel_start = parallel_valid && parallel_ready && parallel_flit.first;
   assign tap_start = tap_valid && tap_ready && tap_flit.first;
+  assign parallel_free = parallel_valid && parallel_flit.first && !parallel_hold;
+  assign tap_free = tap_valid && tap_flit.first && !tap_hold;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -101,22 +108,36 @@ module tmb_inject_checker
     end else begin
       if (parallel_start) begin
         parallel_passed <= 1'b0;
-        tap_passed <= tap_valid && tap_flit.first;
+        tap_passed <= tap_free;
       end
       if (tap_start) begin
         tap_passed <= 1'b0;
-        parallel_passed <= parallel_valid && parallel_flit.first;
+        parallel_passed <= parallel_free;
       end
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst)
-      parallel_start |-> !(tap_passed && tap_valid && tap_flit.first))
+  assert property (@(posedge clk) disable iff (rst) parallel_start |-> !(tap_passed && tap_free))
   else $error("tmb_inject: TAP port passed over twice in a row");
 
-  assert property (@(posedge clk) disable iff (rst)
-      tap_start |-> !(parallel_passed && parallel_valid && parallel_flit.first))
+  assert property (@(posedge clk) disable iff (rst) tap_start |-> !(parallel_passed && parallel_free))
   else $error("tmb_inject: parallel port passed over twice in a row");
+
+  assert property (@(posedge clk) disable iff (rst) tap_start |-> !tap_hold)
+  else $error("tmb_inject: held TAP packet taken");
+
+  assert property (@(posedge clk) disable iff (rst) parallel_start |-> !parallel_hold)
+  else $error("tmb_inject: held parallel packet taken");
+
+  // The parallel port is held only behind a TAP ring command
+  route_t tap_route;
+
+  assign tap_route = route_t'(tap_flit.data);
+
+  assert property (@(posedge clk) disable iff (rst) parallel_hold |-> $past(
+      tap_valid && tap_flit.first && tap_route.dest != DEST_ROOT
+  ))
+  else $error("tmb_inject: parallel port held with no TAP command waiting");
 
   // ROOT STREAM
   assert property (@(posedge clk) disable iff (rst)
@@ -140,7 +161,8 @@ module tmb_inject_checker
   else $error("tmb_inject: outstanding count overflow");
 
   // FENCE
-  // The opcode of the root command in progress, taken from its second flit
+  // The opcode of the root command in progress, taken from its second flit, and a capture from the
+  // park
   logic root_second;
   logic [OPCODE_BITS-1:0] root_opcode;
   command_t b_command;
@@ -151,6 +173,8 @@ module tmb_inject_checker
     if (rst) begin
       root_second <= 1'b0;
       root_opcode <= '0;
+    end else if (park_handover) begin
+      root_opcode <= OP_SCAN_CAPTURE;
     end else if (b_to_root) begin
       root_second <= b_flit.first;
       if (root_second) begin
@@ -226,8 +250,10 @@ module tmb_inject_checker
       b_to_park && park_second |-> b_command.opcode == OP_SCAN_CAPTURE && b_flit.last)
   else $error("tmb_inject: a packet other than SCAN_CAPTURE went to the park");
 
+  // A capture is parked behind a capture or, with the root idle, behind ring commands
   assert property (@(posedge clk) disable iff (rst)
-      b_to_park && b_flit.first |-> !park_valid && root_opcode == OP_SCAN_CAPTURE)
+      b_to_park && b_flit.first |-> !park_valid &&
+      (root_opcode == OP_SCAN_CAPTURE || (!root_busy && !root_claim && outstanding != '0)))
   else $error("tmb_inject: capture parked behind a root command other than a capture");
 
   assert property (@(posedge clk) disable iff (rst) b_to_root && b_flit.first |-> !park_valid)
@@ -306,12 +332,15 @@ bind tmb_inject tmb_inject_checker #(
     .tap_valid     (tap_valid),
     .tap_ready     (tap_ready),
     .tap_flit      (tap_flit),
+    .tap_hold      (tap_hold),
+    .parallel_hold (parallel_hold),
     .b_root_valid  (b_root_valid),
     .root_ready    (root_ready),
     .b_to_root     (b_to_root),
     .b_to_ring     (b_to_ring),
     .b_to_park     (b_to_park),
     .park_valid    (park_valid),
+    .park_handover (park_handover),
     .b_flit        (b_flit),
     .class_scan    (class_scan),
     .root_busy     (root_busy),
