@@ -37,12 +37,16 @@ Targets
 -------
 
 - With a READ_STATUS from the TAP as often as the TAP carries one, scan load with 64-bit chains
-  reaches 93.16% of the parallel port's payload bits against 95%
-  (``scan_efficiency_status_reads``, ``make test-top-long``). A ring command that the injection takes
-  while a SCAN_CAPTURE waits holds the scan data behind it until the capture is answered, and each
-  read costs about 59 port clocks. The 512-bit set reaches 97.45%. Without the reads both sets
-  meet the target (``scan_efficiency``). The injection has not been changed to let scan data pass a
-  parked ring command.
+  reaches 94.85% of the parallel port's payload bits against 95%, with 10 reads in the window
+  (``scan_efficiency_status_reads``, ``make test-top-long``). The 512-bit set reaches 97.45%, and
+  without the reads the sets reach 97.50% and 95.66% (``scan_efficiency``). A TAP ring command that
+  the fence holds now waits in its framer while the scan data goes on, but the parallel port's next
+  SCAN_CAPTURE then waits at the injection until the root has answered the capture it holds and the
+  TAP command has gone. The loads stall for that time, about 22 port clocks a read over the rate
+  without reads. Letting the TAP command go ahead of a capture parked after it, with one load passed
+  behind that capture, removes the stall only if every node has room to stage that load. The
+  injection bench's ring model stages nothing and hangs with that rule (seeds 8, 10 and 12 of a trial
+  run), so it was not adopted.
 - ``make synth-large`` misses 2,353 ps at the slow corner by 37.7 ps at 5 endpoints in the redundancy
   intake, on the one-clock update of the summary from the intake's registered row, which fans out to
   every row match of the table. ``make synth-small`` misses by 64.1 ps at 4 endpoints in the ring
@@ -119,6 +123,10 @@ Tests
   ``repair_flow`` on the large coverage build, in CI, come within reach of the harness's 1,800 s
   wall-clock limit on a machine loaded about twice over.
 - Cover points that no test hits are listed in ``dv/coverage/known_misses.txt`` with their reasons.
+- The ring protocol model's counterexample for a parked SCAN_CAPTURE that keeps its earlier fence
+  (scan setup, one load and SCAN_CAPTURE back to back on the parallel port, the capture parked while
+  the setup is unanswered) has no top-level test yet. No test yet holds a TAP ring command while a
+  capture waits and checks that the parallel port's next SCAN_CAPTURE waits for it.
 - The full inbound TAP FIFO case (design-review case O5) is driven by the harness's own TAP driver,
   not by OpenOCD. OpenOCD is used for IDCODE, BYPASS and packet exchange.
 - The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,
@@ -141,8 +149,13 @@ Tests
 Weaknesses found by reading or by probes
 ----------------------------------------
 
-- A ring command taken while a SCAN_CAPTURE is held or parked holds the scan data behind it, so loads
-  overlap the capture wait only while neither port sends a ring command.
+- A ring command of the parallel port, or a root command of either port other than a SCAN_CAPTURE
+  that goes to the park, still holds the scan data behind it while a SCAN_CAPTURE is held or parked.
+  Only a TAP ring command is left in its framer, because only on the TAP port does the route word
+  alone tell a ring command from scan data.
+- The injection's port holds have not been through synthesis. They are registered from the heads'
+  route words and the fence state, so the select path gains one register input per port, but
+  ``make synth`` has not run since they were added.
 - The functional read path from the RAM through the column steering to ``func_read_data`` has no
   register, which the tile's timing must allow for. The specification fixes the functional read
   latency.
@@ -160,8 +173,9 @@ Weaknesses found by reading or by probes
   that scan is then lost, as the specification states.
 - The sequencer relies on the node controller to refuse a STOP once the last operation has issued. A
   STOP reaching the sequencer at that point would be reported at DONE as a stop by command.
-- The ring protocol model took 212 s (4,853,896 states) against its 300 s limit, and earlier runs
-  took up to 279 s on a loaded machine.
+- The ring protocol model took 245 s (4,477,587 states) against its 300 s limit, and earlier runs
+  took up to 279 s on a loaded machine. Only its second scan packet may now end in an aborted tail.
+  With every packet free to abort it passed with 6,541,830 states in 353 s.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted.
   Counted up to that packet's CRC word instead, the parallel port reaches 99.654% within 520 words.
 - The specification does not yet say in which array states ``test_active`` is high or on which clocks
