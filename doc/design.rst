@@ -69,7 +69,10 @@ reservations in the same clock.
 
 ``tmb_inject`` takes whole packets from the two framers in turn and tags them with the port's epoch.
 Root commands go to ``tmb_root_ctrl``, the rest to the ring. It counts outstanding ring commands, and a
-root command waits until the count is zero, while no ring packet is injected. A multicast allocates a
+root command waits until the count is zero, while no ring packet is injected. A SCAN_CAPTURE that meets
+unanswered ring commands while the root is idle goes to a one-entry park, so the scan data behind it
+goes on. A TAP ring command that the fence would hold stays in its framer, decided a clock ahead from
+its route word, and while it waits the parallel port's root commands are not taken. A multicast allocates a
 merge table entry before its first flit leaves, and is held while the table is full or while its key
 is still in the table. Scan data packets return round the ring to the arbiter, which counts their tails.
 

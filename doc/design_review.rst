@@ -154,7 +154,7 @@ First review
      - The 95% target is for MISR unload. The compare-mode figure is documented.
      - ``scan_efficiency`` (long list, MISR unload, current RTL), both chain sets above 95%.
        ``scan_efficiency_status_reads`` does not pass: with READ_STATUS from the TAP the 64-bit set
-       misses the target (listed). Compare mode is not measured
+       reaches 94.85% against 95% (listed). Compare mode is not measured
 
 Second review
 -------------

@@ -163,7 +163,7 @@ intake and the merge table, and has not been measured again. The CI figures come
    * - scan load with MISR unload, large build
      - 95% of the bus's payload bits
      - 95.66% with 64-bit chains and 97.50% with 512-bit chains. With a READ_STATUS from the TAP as
-       often as it carries one, 93.16% with 64-bit chains (missed) and 97.45% with 512-bit chains
+       often as it carries one, 94.85% with 64-bit chains (missed) and 97.45% with 512-bit chains
      - ``test-top-long`` (``scan_efficiency``, ``scan_efficiency_status_reads``)
      - current
    * - full large-build run

@@ -96,7 +96,7 @@ reached through [tools/](tools/README.rst), which also describes the simulator a
 | frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer-long` |
 | repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra-long` |
 | repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (320 of 320 repairable maps) | `make test-top-long` (`repair_rate_top`) |
-| scan load with MISR unload, large build | 95% of the payload bits | 95.66% with 64-bit chains and 97.50% with 512-bit chains. With a READ_STATUS from the TAP as often as it carries one, 93.16% with 64-bit chains and 97.45% with 512-bit chains (listed) | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
+| scan load with MISR unload, large build | 95% of the payload bits | 95.66% with 64-bit chains and 97.50% with 512-bit chains. With a READ_STATUS from the TAP as often as it carries one, 94.85% with 64-bit chains (missed, listed) and 97.45% with 512-bit chains | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
 | full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.7% at 4096 | `make test-top-long` (`full_run_bound`) |
 | setup at the slow corner, 2,353 ps, synthesis | no negative slack | large build missed by 37.7 ps in the redundancy intake, small build by 64.1 ps in the ring router (listed); layout estimates +9 ps and +49 ps, see doc/timing.rst | `make synth-large`, `make synth-small` |
 | layout of the small build whole, 2,353 ps and 20,000 ps at the slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | every net routed, 0 DRC violations, hold +15.38 ps (slow) and +13.03 ps (fast), setup +1,001.07 ps (fast), setup missed by 91.36 ps at the slow corner, equal to the synthesized netlist but not proved equal to the RTL (listed) | `make pnr` |
