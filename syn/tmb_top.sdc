@@ -47,10 +47,16 @@ set core_io_max [expr {0.2 * $core_period}]
 set core_input_min 40
 set core_output_min -20
 
-set_input_delay -clock clk -max $core_io_max $core_inputs
-set_input_delay -clock clk -min $core_input_min $core_inputs
-set_output_delay -clock clk -max $core_io_max $core_outputs
-set_output_delay -clock clk -min $core_output_min $core_outputs
+# The flops on the far side hang on the same chip clock tree as ours, so their clock arrives with a
+# comparable insertion delay. The delays therefore count from the clock at a leaf of this block's
+# tree, the last flop of the core reset synchronizer, instead of from the clock port. With ideal
+# clocks that is the clock edge itself.
+set core_port_reference [get_pins {core_reset.chain[1]$_DFF_PN1_/CLK}]
+
+set_input_delay -clock clk -reference_pin $core_port_reference -max $core_io_max $core_inputs
+set_input_delay -clock clk -reference_pin $core_port_reference -min $core_input_min $core_inputs
+set_output_delay -clock clk -reference_pin $core_port_reference -max $core_io_max $core_outputs
+set_output_delay -clock clk -reference_pin $core_port_reference -min $core_output_min $core_outputs
 
 # TAP PORTS
 # The host drives TMS and TDI after the falling edge of TCK and samples TDO on the rising edge,
