@@ -20,6 +20,25 @@ report_checks -path_delay min -corner BC -group_path_count 10 -format end -digit
 report_checks -path_delay max -corner WC -group_path_count 10 -format end -digits 2 \
   > $::env(REPORTS_DIR)/6_setup_wc.rpt
 
+# CORE PORTS
+# Latency of clk at the registers, and the worst path into and out of the core ports at each corner.
+# The port delays count from the clock at the reference pin of the constraints, so the launch
+# clock of an input path and the capture clock of an output path show its latency.
+set port_file $::env(REPORTS_DIR)/6_ports.rpt
+file delete $port_file
+set port_inputs [all_inputs -no_clocks]
+set port_outputs [all_outputs]
+foreach corner $::env(CORNERS) {
+  set handle [open $port_file a]
+  puts $handle "corner $corner"
+  close $handle
+  report_clock_latency -clock clk -corner $corner -digits 2 >> $port_file
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -from $port_inputs -digits 2 >> $port_file
+    report_checks -path_delay $delay -corner $corner -to $port_outputs -digits 2 >> $port_file
+  }
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is unrouted
 set unrouted 0
