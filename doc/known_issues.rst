@@ -8,22 +8,29 @@ data corruption or hang.
 Sign-off not complete
 ---------------------
 
-- ``make pnr`` lays out the small build whole. Its one run so far, on the RTL before the latest
-  changes to the framer, the TAP bridge, the sequencer, the memory wrapper and the merge table, routed
-  every net with no router DRC violation and met hold at both corners (+15.38 ps at ``WC``, +13.03 ps at ``BC``) and setup at
-  ``BC`` (+1,001.07 ps), but missed setup at ``WC`` by 91.36 ps. The failing paths run from the
-  functional write data inputs (``func_write_data``) into the flop RAM of slot 0. Layout put hold buffers
-  on these inputs (about 20 on the worst path), because the ports' 40 ps minimum input delay is measured from the
-  ideal clock while the clock reaches the flops behind them 418 to 681 ps later. Setup had 0.10 ps
-  left before detailed routing. The fix belongs in the port budget or in a register at the wrapper's
-  functional inputs, and neither has been made.
-- The routed netlist is proved equal to the synthesized one, but the proof of the synthesized netlist
-  against the RTL ran out of its 4,000 s budget without an answer, so no routed netlist is proved
-  equal to the RTL. The whole small build is too large for one proof, and a proof per unit has not
-  been set up.
-- ``make pnr`` has not yet run from start to finish. Its run was stopped while the GDS was merged,
-  after the final report, and the report and both equivalence steps were then run through their own
-  make rules on that run's results. No GDS exists.
+- ``make pnr`` lays out the small build whole. Its second run, on the current RTL, met every layout
+  target: every net routed, no router DRC violation, setup +836.53 ps at ``WC`` and +1,371.58 ps at
+  ``BC``, hold +25.46 ps at ``WC`` and +17.45 ps at ``BC``, and both equivalence jobs proved, so the
+  routed netlist is equal to the RTL. Its steps (layout, report and the two equivalence jobs) ran
+  through their own make rules in one build folder, and ``make pnr`` has not been run as one command.
+  The first run missed setup at ``WC`` by 91.36 ps, because the core port delays then counted from the
+  ideal clock at the port and the hold repair padded the functional inputs by the clock's insertion
+  delay. The constraints changed between the two runs, as the timing notes describe. The change also
+  draws the synthesized netlist anew: ``make synth`` now meets in the large build (+16.5 ps) and
+  misses in the small one by 77.4 ps at 44 endpoints of the repair controller (``entry_index`` to
+  ``chain_driver.image``), in place of the misses listed below.
+- The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
+  core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
+  The routed block keeps 29.09 ps of input hold and 30.49 ps of output hold at ``BC``, so the chip's
+  tree may bring the clock of the launching flops outside at most that much earlier than the reference
+  leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
+  and that bound has not been checked.
+- The proof of the synthesized netlist against the RTL took 1,283 s and 12.7 GB of memory. The same
+  job in the first run, with 4,000 s on a loaded machine, ended with no answer after its guide through
+  the synthesis stages passed its share of time, memory or disk. We did not find which, so the proof
+  can end open again on a busy machine, and ``make pnr`` then fails.
+- The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
+  on it, and the routed netlist has not been simulated.
 - Gate-level simulation covers the small build only. The netlist of the current RTL from
   ``make synth-small`` passes ``smoke`` and ``diag_full_rate`` in the harness and leaves reset from X
   with every control output known and boot done (``make gate-small``, see tools/README.rst). The

@@ -61,9 +61,14 @@ layout.
      - 
 
 The tile and the tester logic register both sides of the core ports, so a fifth of the period is left
-to the flop and the wire outside the block. The host drives TMS and TDI after the falling edge of TCK
-and samples TDO on the rising edge, over up to 4 ns of board trace and probe card each way. Inputs are
-driven by a ``BUFx2`` cell and outputs carry 4 fF.
+to the flop and the wire outside the block. Their flops hang on the same chip clock tree as the block's
+own, so their clock arrives with a comparable insertion delay. The delays of the core ports therefore
+count from the clock at a leaf of the block's tree, the clock pin of the last flop of the core reset
+synchronizer (``-reference_pin``), and not from the clock port. With ideal clocks, as in synthesis and
+placement, that is the clock edge itself. After the clock tree is built, the launch of an input and the
+capture of an output take that pin's latency at each corner. The host drives TMS and TDI after the
+falling edge of TCK and samples TDO on the rising edge, over up to 4 ns of board trace and probe card
+each way. Inputs are driven by a ``BUFx2`` cell and outputs carry 4 fF.
 
 Every exception and its reason:
 
@@ -416,19 +421,21 @@ Layout
 
 We lay out the small build whole, from the same constraints and one flow configuration
 (``syn/config.mk``), with ``make pnr``. The small build is the reduced size of the design: it holds
-every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist has
-494,918 cells, 119,037 of them registers, and 8 macros. Setup is signed off at the slow corner (``WC``)
-and hold at the fast one (``BC``), and both are checked at both corners on the routed, extracted
-layout. The floorplan starts at 40% utilization, and hold is repaired to a margin of 20 ps
+every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist of the
+current RTL has 494,801 cells, 119,091 of them registers, and 8 macros. Setup is signed off at the slow
+corner (``WC``) and hold at the fast one (``BC``), and both are checked at both corners on the routed,
+extracted layout. The floorplan starts at 40% utilization, and hold is repaired to a margin of 20 ps
 (``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are described with the
 tools.
 
 Results
 ~~~~~~~
 
-One run of ``make pnr``, on 3 cores of a shared and heavily loaded machine, routed the whole small
-build. It ran on the RTL before the latest changes to the framer, the TAP bridge, the march sequencer,
-the memory wrapper and the merge table, so its figures are not those of the current RTL. Its figures, from the final report on the extracted parasitics, are:
+The figures below come from the second run of ``make pnr``, on the current RTL, on 3 cores of a shared
+machine. Its steps ran through their own make rules in one build folder: the layout, the RTL job of
+equivalence while the layout ran, then the report and the layout job of equivalence. The flow ran to
+``finish``, the GDS merge included. The timing figures come from the final report on the extracted
+parasitics.
 
 .. list-table:: Small build after routing
    :header-rows: 1
@@ -437,83 +444,164 @@ the memory wrapper and the merge table, so its figures are not those of the curr
      - value
      - target
    * - instances, fill and tap cells included
-     - 1,443,450
+     - 1,352,515
      - 
    * - cell area
-     - 111,425 um²
+     - 100,959 um²
      - 
    * - utilization
-     - 45.7%
+     - 41.4%
      - 
    * - worst setup slack at ``WC``
-     - -91.36 ps (missed)
+     - +836.53 ps
      - no negative slack
    * - worst hold slack at ``WC``
-     - +15.38 ps
+     - +25.46 ps
      - no negative slack
    * - worst setup slack at ``BC``
-     - +1,001.07 ps
+     - +1,371.58 ps
      - no negative slack
    * - worst hold slack at ``BC``
-     - +13.03 ps
+     - +17.45 ps
      - no negative slack
    * - router DRC violations
      - 0
      - 0
    * - unrouted nets
-     - 0 of 641,070
+     - 0 of 522,247
      - 0
    * - ports without a minimum or maximum delay, untimed endpoints
      - 0
      - 0
+   * - equivalence, synthesized netlist against the RTL
+     - proved
+     - proved
+   * - equivalence, routed netlist against the synthesized one
+     - proved
+     - proved
 
-Setup at the slow corner is missed. The ten worst endpoints of ``clk`` are bit 15 of rows of the flop
-RAM ``main_ram`` of node 1, slot 0 (``memory[49][15]`` at -91.36 ps). We have not yet traced the start
-of that path. Before detailed routing the same run met setup by 0.10 ps with global-route parasitics,
-so the routed wires took about 91 ps.
+The worst setup endpoint at ``WC`` is ``repair_ctrl.state[2]``, and the worst hold endpoint at both
+corners is ``power_grant[0]`` of node 0. The tree of ``clk`` has 118,676 sinks. After routing its
+rising edge reaches the registers and macros 259.7 to 520.6 ps after the clock port at ``WC`` and
+155.4 to 307.9 ps at ``BC``. The reference pin of the core port delays sits at 473.8 to 504.4 ps at
+``WC`` and 275.9 to 294.2 ps at ``BC``, in the upper half of that range.
 
-Hold needed most of the layout's buffers. After the clock tree 32,897 endpoints missed hold (worst
--553.9 ps), most of them on paths from the functional array ports (``func_read``, ``func_write`` and
-their address and data). Their minimum input delay of 40 ps is measured from the ideal clock at the
-port, while the clock reaches the registers behind them some 400 ps later at ``BC`` (the tree of
-``clk`` has 118,611 sinks, a latency of 417.7 to 680.9 ps and a skew of 263.2 ps). The worst at ``BC``
-ran from ``func_read[14]`` to ``read_done`` of slot 2's memory wrapper in node 3 (-335.3 ps). The repair
-after the clock tree inserted 108,188 hold buffers and stopped at its buffer limit. The repair after
-global routing inserted 10,159 more and met hold with its margin of 20 ps, and the routed layout keeps
-at least 13 ps at both corners. Setup was +0.07 ps after the clock tree and +0.10 ps after global
-routing, so the layout went into detailed routing with no setup margin.
+.. list-table:: Worst core port paths after routing (ps)
+   :header-rows: 1
 
-The scan clock outputs were first driven by a clock gate. In a run on that RTL, 4 endpoints missed
-setup after the clock tree, the worst ``scan_clk[0]`` by 256.6 ps. We stopped that run there, so its
-other endpoints and its hold were not looked at. ``scan_clk`` is now a register beside ``scan_in`` and
-``scan_enable``, and no ``scan_clk`` path appears among the violations of the routed run.
+   * - check
+     - ``WC``
+     - ``BC``
+   * - input setup
+     - +906.80
+     - +1,371.58
+   * - input hold
+     - +32.96
+     - +29.09
+   * - output setup
+     - +959.02
+     - +1,415.79
+   * - output hold
+     - +88.54
+     - +30.49
 
-Equivalence was proved for the layout step only. The routed netlist is equal to the synthesized one
-(55 s). The proof of the synthesized netlist against the RTL was left undecided when its wall-clock
-budget of 4,000 s ran out, so the routed netlist is not yet proved equal to the RTL.
+Both equivalence jobs passed with exit 0, with registers free (``mode: replace``), ``control_rule: off``
+and the 8 macros compared at their pins. The synthesized netlist was proved against the RTL in 1,283 s
+on 2 threads, with ``golden_x: dont_care`` and the stages of synthesis as hints, and took 12.7 GB of
+memory at its peak. The routed netlist was proved against the synthesized one in 38 s. Together they
+prove the routed netlist equal to the RTL.
 
-.. list-table:: Wall time of each step, on the loaded machine
+Changes since the first run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first run of ``make pnr``, on the RTL before the latest changes to the framer, the TAP bridge, the
+march sequencer, the memory wrapper and the merge table, missed setup at ``WC`` by 91.36 ps. Its
+worst path ran from the input ``func_write_data[591]`` to ``memory[49][15]`` of the flop RAM of node 1,
+slot 0. Of its 2,964.5 ps of arrival, 55 hold buffers took 2,163.6 ps. The core port delays then
+counted from the ideal clock at the port, while the clock reached the registers behind them 417.7 to
+680.9 ps later, so the hold repair padded every functional input by about the insertion delay. After
+the clock tree 32,897 endpoints missed hold (worst -553.9 ps), and the repair inserted 108,188 hold
+buffers there and 10,159 after global routing. The routed layout met hold by 13.03 ps and kept every
+net routed with no router DRC violation, but setup had only 0.10 ps left before detailed routing.
+
+That port timing was wrong on its own terms. The flops on the far side of the core ports are on the same
+chip clock tree as the block's, so their clock also arrives after an insertion delay. Between the two
+runs we changed the constraints, and the core port delays now count from the clock at the last flop of
+the core reset synchronizer, a leaf of the block's own tree (see Constraints above). The values of the
+delays (470.6 ps maximum, 40 ps and -20 ps minimum) did not change, and neither did any clock or layout
+setting. The RTL did change, as said above.
+
+With the change, 824 endpoints missed hold after the clock tree (worst -48.5 ps). The repair inserted
+1,450 hold buffers there and 1,400 after global routing. Setup had 838.4 ps to spare after the clock
+tree and 820.4 ps after global routing.
+
+The change also moves synthesis, which reads the same file. The netlist is drawn anew, and the unit
+table of ``make synth`` on 3 threads moves as below, while the RTL stays the same. We ran the small
+build under both sets of constraints and took the large build's former figure from the known issues.
+The miss of the small build is inside the repair controller, from ``entry_index`` to
+``chain_driver.image`` over unbuffered nets of fan-out 44 to 65, and layout met it.
+
+.. list-table:: Unit table of the current RTL under each set of constraints
+   :header-rows: 1
+
+   * - build
+     - former constraints
+     - current constraints
+   * - large
+     - -37.7 ps at 5 endpoints, redundancy intake (known issues)
+     - +16.5 ps, framer
+   * - small
+     - -64.1 ps at 4 endpoints, ring router
+     - -77.4 ps at 44 endpoints, repair controller
+
+The RTL job of equivalence ran the same job file in both runs. In the first run it had a budget of
+4,000 s and ran beside the flow on a loaded machine. Its guide through the stages of synthesis passed
+its share of time, memory or disk, the job started again without it, and the budget ran out with no
+answer. In the second run, with the default budget of 5,400 s, the guide finished and the proof closed.
+We did not find which share the first job passed.
+
+.. list-table:: Wall time of each step (s)
    :header-rows: 1
 
    * - step
-     - time (s)
+     - first run
+     - second run
    * - synthesis with its stages and reference
      - 535
+     - 345
    * - floorplan, macros, taps and power grid
      - 107
+     - 105
    * - global placement
      - 1,168
+     - 535
    * - resizing and detailed placement
      - 419
+     - 404
    * - clock tree and its repair
      - 1,076
+     - 674
    * - global routing and its repair
      - 923
+     - 136
    * - detailed routing
      - 459
+     - 296
    * - fill and final report
      - 191
+     - 183
+   * - GDS merge
+     - stopped
+     - 109
    * - equivalence, synthesized netlist against the RTL
-     - 4,002, undecided
+     - 4,002, no answer
+     - 1,283
    * - equivalence, routed netlist against the synthesized one
      - 55
+     - 38
+
+Not run on the layout:
+
+- ``make pnr`` as one command. Its three steps ran through their own rules on the same results.
+- A DRC of the GDS beyond the router's own check, for which the flow has no ASAP7 sign-off deck.
+- Simulation of the routed netlist.
