@@ -539,7 +539,9 @@ The change also moves synthesis, which reads the same file. The netlist is drawn
 table of ``make synth`` on 3 threads moves as below, while the RTL stays the same. We ran the small
 build under both sets of constraints and took the large build's former figure from the known issues.
 The miss of the small build is inside the repair controller, from ``entry_index`` to
-``chain_driver.image`` over unbuffered nets of fan-out 44 to 65, and layout met it.
+``chain_driver.image`` over unbuffered nets of fan-out 44 to 65, and layout met it. The netlist of
+``make synth-small`` under the current constraints is the one laid out, and it passes ``make gate-small``
+(``smoke`` and ``diag_full_rate``, and the release from reset from X with every control output known).
 
 .. list-table:: Unit table of the current RTL under each set of constraints
    :header-rows: 1
