@@ -8,17 +8,18 @@ data corruption or hang.
 Sign-off not complete
 ---------------------
 
-- ``make pnr`` lays out the small build whole. Its second run, on the current RTL, met every layout
-  target: every net routed, no router DRC violation, setup +836.53 ps at ``WC`` and +1,371.58 ps at
-  ``BC``, hold +25.46 ps at ``WC`` and +17.45 ps at ``BC``, and both equivalence jobs proved, so the
-  routed netlist is equal to the RTL. Its steps (layout, report and the two equivalence jobs) ran
-  through their own make rules in one build folder, and ``make pnr`` has not been run as one command.
-  The first run missed setup at ``WC`` by 91.36 ps, because the core port delays then counted from the
-  ideal clock at the port and the hold repair padded the functional inputs by the clock's insertion
-  delay. The constraints changed between the two runs, as the timing notes describe. The change also
-  draws the synthesized netlist anew: ``make synth`` now meets in the large build (+16.5 ps) and
-  misses in the small one by 77.4 ps at 44 endpoints of the repair controller (``entry_index`` to
-  ``chain_driver.image``), in place of the misses listed below.
+- ``make pnr`` lays out the small build whole. Its second run, on the RTL before the latest changes to
+  the fuse port and the repair controller, met every layout target: every net routed, no router DRC
+  violation, setup +836.53 ps at ``WC`` and +1,371.58 ps at ``BC``, hold +25.46 ps at ``WC`` and
+  +17.45 ps at ``BC``, and both equivalence jobs proved, so the routed netlist is equal to the RTL.
+  Its steps (layout, report and the two equivalence jobs) ran through their own make rules in one
+  build folder, and ``make pnr`` has not been run as one command. The first run missed setup at ``WC``
+  by 91.36 ps, because the core port delays then counted from the ideal clock at the port and the hold
+  repair padded the functional inputs by the clock's insertion delay. The constraints changed between
+  the two runs, as the timing notes describe. The change also draws the synthesized netlist anew: on
+  that RTL ``make synth`` meets in the large build (+16.5 ps) and misses in the small one by 77.4 ps
+  at 44 endpoints of the repair controller (``entry_index`` to ``chain_driver.image``), in place of
+  the misses listed below.
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
   The routed block keeps 29.09 ps of input hold and 30.49 ps of output hold at ``BC``, so the chip's

@@ -421,21 +421,21 @@ Layout
 
 We lay out the small build whole, from the same constraints and one flow configuration
 (``syn/config.mk``), with ``make pnr``. The small build is the reduced size of the design: it holds
-every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist of the
-current RTL has 494,801 cells, 119,091 of them registers, and 8 macros. Setup is signed off at the slow
-corner (``WC``) and hold at the fast one (``BC``), and both are checked at both corners on the routed,
-extracted layout. The floorplan starts at 40% utilization, and hold is repaired to a margin of 20 ps
-(``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are described with the
-tools.
+every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist in the
+second run below has 494,801 cells, 119,091 of them registers, and 8 macros. Setup is signed off at
+the slow corner (``WC``) and hold at the fast one (``BC``), and both are checked at both corners on
+the routed, extracted layout. The floorplan starts at 40% utilization, and hold is repaired to a
+margin of 20 ps (``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are
+described with the tools.
 
 Results
 ~~~~~~~
 
-The figures below come from the second run of ``make pnr``, on the current RTL, on 3 cores of a shared
-machine. Its steps ran through their own make rules in one build folder: the layout, the RTL job of
-equivalence while the layout ran, then the report and the layout job of equivalence. The flow ran to
-``finish``, the GDS merge included. The timing figures come from the final report on the extracted
-parasitics.
+The figures below come from the second run of ``make pnr``, on the RTL before the latest changes to
+the fuse port and the repair controller, on 3 cores of a shared machine. Its steps ran through their
+own make rules in one build folder: the layout, the RTL job of equivalence while the layout ran, then
+the report and the layout job of equivalence. The flow ran to ``finish``, the GDS merge included. The
+timing figures come from the final report on the extracted parasitics.
 
 .. list-table:: Small build after routing
    :header-rows: 1
@@ -543,7 +543,7 @@ The miss of the small build is inside the repair controller, from ``entry_index`
 ``make synth-small`` under the current constraints is the one laid out, and it passes ``make gate-small``
 (``smoke`` and ``diag_full_rate``, and the release from reset from X with every control output known).
 
-.. list-table:: Unit table of the current RTL under each set of constraints
+.. list-table:: Unit table of the RTL of the second run under each set of constraints
    :header-rows: 1
 
    * - build
