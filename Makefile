@@ -29,7 +29,7 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA_large :=
 COVERAGE_DATA_small :=
 
-.PHONY: all lint lint-format test elab model coverage coverage-report formal mutants synth pnr clean test-top-small
+.PHONY: all lint lint-format test elab model coverage coverage-long coverage-report formal mutants synth pnr clean test-top-small
 
 all: lint test elab
 
@@ -64,16 +64,27 @@ test:
 COVERAGE_POINTS := dv/coverage/cover_points.txt
 COVERAGE_KNOWN := dv/coverage/known_misses.txt
 
+# CI runs only part of the large build's top-level tests, so the report covers the small build, and
+# coverage-long covers the large build with the CI and long lists both run
+COVERAGE_BUILDS ?= small
+
 coverage:
 	@status=0; \
 	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
+coverage-long:
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory test-top-long COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report COVERAGE_BUILDS=large || status=1; \
+	exit $$status
+
 coverage-report:
 	python3 scripts/coverage_report.py --output $(COVERAGE_BUILD)/report \
 	  --cover-points $(COVERAGE_POINTS) --known $(COVERAGE_KNOWN) --exclusions dv/coverage/exclusions.vlt \
-	  $(foreach build,$(BUILDS),$(foreach data,$(COVERAGE_DATA_$(build)),--data $(build) '$(data)'))
+	  $(foreach build,$(COVERAGE_BUILDS),$(foreach data,$(COVERAGE_DATA_$(build)),--data $(build) '$(data)'))
 
 # FORMAL PROOFS
 include formal/formal.mk

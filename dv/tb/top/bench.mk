@@ -1,6 +1,7 @@
 # Top-level tests: the C++ harness around tmb_top, built once per build
 TEST_TARGETS += test-top
-COVERAGE_DATA_large += $(COVERAGE_BUILD)/top/large/logs/*.dat
+# The large build's data includes the long list, so its report needs both lists run (coverage-long)
+COVERAGE_DATA_large += $(COVERAGE_BUILD)/top/large/logs/*.dat $(COVERAGE_BUILD)/top/large/logs-long/*.dat
 COVERAGE_DATA_small += $(COVERAGE_BUILD)/top/small/logs/*.dat
 
 TOP_BUILD := $(TEST_BUILD)/top
@@ -49,9 +50,10 @@ $(TOP_BUILD)/sram_model_test: dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp d
 	mkdir -p $(TOP_BUILD)
 	$(CXX) -std=c++17 -O2 -Wall -o $@ dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp
 
-# Runs a list on both builds at once. The two runners share TOP_JOBS places through job tokens, so
-# the longer build's tests fill the cores that the shorter one leaves. Tests in the known-failure list
-# are reported as XFAIL or XPASS and do not fail the target.
+# Runs a list on both builds at once, with each build's logs and coverage data in its folder $(4).
+# The two runners share TOP_JOBS places through job tokens, so the longer build's tests fill the cores
+# that the shorter one leaves. Tests in the known-failure list are reported as XFAIL or XPASS and do
+# not fail the target.
 define top_suite
 	@passed=0; failed=0; known=0; surprise=0; status=0; pids=""; \
 	rm -rf $(TOP_BUILD)/tokens-$(1); mkdir -p $(TOP_BUILD)/tokens-$(1); \
@@ -60,9 +62,9 @@ define top_suite
 	  if [ $$run = model ]; then \
 	    $(TOP_BUILD)/sram_model_test >$$log 2>&1 & \
 	  else \
-	    mkdir -p $(TOP_BUILD)/$$run/logs; rm -f $(TOP_BUILD)/$$run/logs/*.dat; \
+	    mkdir -p $(TOP_BUILD)/$$run/$(4); rm -f $(TOP_BUILD)/$$run/$(4)/*.dat; \
 	    $(TOP_BUILD)/$$run/Vtmb_harness_top --build $$run --suite $(3) --known $(TOP_KNOWN) --jobs $(TOP_JOBS) \
-	      --job-tokens $(TOP_BUILD)/tokens-$(1) --timeout $(TOP_TIMEOUT) --log-dir $(TOP_BUILD)/$$run/logs \
+	      --job-tokens $(TOP_BUILD)/tokens-$(1) --timeout $(TOP_TIMEOUT) --log-dir $(TOP_BUILD)/$$run/$(4) \
 	      --openocd-dir $(CURDIR)/dv/openocd >$$log 2>&1 & \
 	  fi; \
 	  pids="$$pids $$!"; \
@@ -90,8 +92,8 @@ define top_suite
 endef
 
 test-top: $(TOP_BUILD)/sram_model_test build-top-large build-top-small
-	$(call top_suite,ci,model,$(TOP_SUITE))
+	$(call top_suite,ci,model,$(TOP_SUITE),logs)
 
 # Runs past a minute each, outside CI
 test-top-long: build-top-large build-top-small
-	$(call top_suite,long,,$(TOP_LONG_SUITE))
+	$(call top_suite,long,,$(TOP_LONG_SUITE),logs-long)
