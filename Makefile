@@ -54,6 +54,10 @@ lint-%:
 
 # TESTS
 TEST_TARGETS :=
+
+# Benches whose runs take seconds compile their models without optimization, because the optimizer
+# spends minutes of processor time on the largest file of each coverage model
+BENCH_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 -include $(sort $(wildcard dv/tb/*/bench.mk))
 
 # The top-level suite is the longest target, so it starts first

@@ -26,7 +26,7 @@ endef
 
 $(REPAIR_OUT)/sim/%/Vtb_repair: $(REPAIR_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(call REPAIR_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call REPAIR_FILES,$*) \
 	  --top-module tb_repair -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 .PHONY: build-repair test-repair

@@ -47,12 +47,12 @@ endef
 
 $(ROOT_OUT)/sim/%/Vtb_root: $(ROOT_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(call ROOT_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call ROOT_FILES,$*) \
 	  --top-module tb_root -Mdir $(@D)
 
 $(ROOT_OUT)/sim/inject/Vtb_inject: $(INJECT_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(INJECT_FILES) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(INJECT_FILES) \
 	  --top-module tb_inject -Mdir $(@D)
 
 .PHONY: test-root

@@ -28,7 +28,7 @@ endef
 
 $(ROUTER_OUT)/sim/%/Vtb_router: $(ROUTER_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(call ROUTER_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call ROUTER_FILES,$*) \
 	  --top-module tb_router -Mdir $(@D)
 
 .PHONY: test-router

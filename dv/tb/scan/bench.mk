@@ -33,7 +33,7 @@ endef
 
 $(SCAN_OUT)/sim/%/Vtb_scan: $(SCAN_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(COVERAGE_FLAGS) $(call SCAN_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call SCAN_FILES,$*) \
 	  --top-module tb_scan -Mdir $(@D)
 
 .PHONY: build-scan test-scan
