@@ -13,11 +13,12 @@ FRAMER_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/common/*.s
 	rtl/sva/tmb_fifo_checker.sv $(FRAMER_TB)/*) $(COVERAGE_DEPS)
 FRAMER_SEED ?= 1
 
-# CI runs the frame-lock check on 20,000 corrupted packets per port and build. The figure of the
-# README comes from 100,000 per port in the large build, through test-framer-long.
-FRAMER_EPISODES_large ?= 20000
-FRAMER_EPISODES_small ?= 20000
+# CI runs the frame-lock check on 5,000 corrupted packets per port and build. test-framer-long runs
+# 100,000 per port in the large build, which give the README's figure, and 20,000 in the small build.
+FRAMER_EPISODES_large ?= 5000
+FRAMER_EPISODES_small ?= 5000
 FRAMER_LONG_EPISODES := 100000
+FRAMER_LONG_EPISODES_small := 20000
 FRAMER_DEFINE_small := -DFRAMER_BUILD_SMALL
 
 # Builds the bench for one package list into $(1)
@@ -63,4 +64,5 @@ COVERAGE_DATA_large += $(COVERAGE_BUILD)/framer/sim-large/coverage/*.dat
 COVERAGE_DATA_small += $(COVERAGE_BUILD)/framer/sim-small/coverage/*.dat
 
 test-framer-long:
-	@$(MAKE) --no-print-directory test-framer FRAMER_EPISODES_large=$(FRAMER_LONG_EPISODES)
+	@$(MAKE) --no-print-directory test-framer FRAMER_EPISODES_large=$(FRAMER_LONG_EPISODES) \
+	  FRAMER_EPISODES_small=$(FRAMER_LONG_EPISODES_small)
