@@ -59,9 +59,19 @@ Targets
   and 8,212 s after them, against the aim of half an hour for the whole run. In that run ``repair_flow`` on the large coverage build used 1,146 s of processor time and
   reached the harness's wall-clock guard of 1,800 s, which is now 3,600 s, ``random_traffic`` failed
   (listed below), and the coverage report missed four cover points that are now listed as known
-  misses. The run has not been repeated on a quiet machine. On 2 cores, where the stages run in turn,
-  its processor time alone comes to well over the 120 minutes that CI allows, so the CI list must be
-  cut down before the project moves to a machine of 2 cores.
+  misses. The run has not been repeated on a quiet machine.
+- Since that run the large build's CI list holds 14 tests, eight second seeds of the small build
+  moved to the long list, the large build's coverage moved to ``make coverage-long``, the frame-lock
+  check in CI runs on 5,000 packets per port, and the router, root, repair and scan benches compile
+  without optimization. From that run's per-test times, and from the top-level models and the
+  changed benches built and run again on 2 shared cores, the test stage now comes to about 10,500 s
+  of processor time (top-level models 2,370 s, the large build's list 1,547 s, the small build's
+  list 3,090 s, unit benches about 3,500 s). With the proofs (1,313 s) and the mutants (8,212 s in
+  that run, less what the cheaper bench builds save, which has not been measured) the whole run is
+  still near 19,000 s against an aim of 10,000 s. On 2 cores, where the stages run in turn, that is
+  about 160 minutes, over the 120 minutes that CI allows. The mutant rows, each of which rebuilds a
+  bench or the small top-level model and runs a whole unit target, are the largest part left. No
+  whole ``.ci/run`` of the current lists has run.
 - The whole long list (``make test-top-long``) has not run on the current RTL. ``scan_efficiency``
   and ``scan_efficiency_status_reads`` ran on the final framer, and the new tests of the list ran on
   the small build, the large build in part. ``random_traffic`` on the large build has not finished a
@@ -115,9 +125,14 @@ Tests
   to the framer, the TAP bridge, the sequencer, the memory wrapper and the merge table, and whether the
   model bridge's view of that array or the RTL's refusal is wrong has not been found. It could be a
   budget write accepted while an array runs.
-- ``scan_count_saturation`` and ``repair_rate_top`` on the large build, in the long list, and
-  ``repair_flow`` on the large coverage build, in CI, come within reach of the harness's 1,800 s
-  wall-clock limit on a machine loaded about twice over.
+- ``scan_count_saturation``, ``repair_rate_top`` and ``repair_flow`` on the large build came within
+  reach of a wall-clock limit of 1,800 s on a machine loaded about twice over. All three now run on
+  the large build in the long list only, and the limit is 3,600 s.
+- The large build's coverage is not measured in CI. Its CI list leaves 29 cover points unhit that its
+  former list reached, so its figures come from ``make coverage-long`` over the CI and long lists,
+  which has not run yet. CI reports the small build alone.
+- No CI test loads 512-bit chains on the large build. Its CI scan tests use chains of 1, 13 and 64
+  vectors, and the 512-bit pattern set runs only in ``scan_efficiency`` in the long list.
 - Cover points that no test hits are listed in ``dv/coverage/known_misses.txt`` with their reasons.
 - The full inbound TAP FIFO case (design-review case O5) is driven by the harness's own TAP driver,
   not by OpenOCD. OpenOCD is used for IDCODE, BYPASS and packet exchange.

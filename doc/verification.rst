@@ -67,8 +67,8 @@ Only the hardest units have benches of their own.
      - every header, CRC, sequence, duplicate, address and idle check, every resynchronization path,
        cut-through scan packets and their verdicts, at most two held clocks per packet on 400
        back-to-back good and failing packets per port (``throughput``), and the frame-lock target on
-       20,000 corrupted packets per port in each build (100,000 in the large build through
-       ``test-framer-long``)
+       5,000 corrupted packets per port in each build (100,000 in the large build and 20,000 in
+       the small build through ``test-framer-long``)
    * - router
      - ``test-router``
      - a ring of four routers with random unicast, multicast and scan traffic, local stalls and
@@ -125,6 +125,25 @@ Top-level tests
 
 Top-level tests run on both builds unless a build is named. Each test names the design-review case it
 covers, where it covers one.
+
+CI runs the list ``dv/tests/cases/top_ci.txt`` and ``make test-top-long`` runs
+``dv/tests/cases/top_long.txt``, and every test stands in one of them on each build. On the small build
+CI runs every test but ``scan_longest_chain`` and ``scan_count_saturation``, which run past a minute
+each. On the large build CI runs the tests of what only that build has, and the rest of its runs are
+in the long list:
+
+- ``smoke``, ``smoke_every_node`` and ``smoke_root_status`` on 16 nodes and 64 arrays, and
+  ``ram_instances`` on every array shape,
+- ``march_c_budget`` on the 4,096-word, 144-bit, latency-2 array,
+- ``march_orders`` with faults of every kind on the 64-bit two-port arrays and the 144-bit array,
+- ``march_stuck_at``, ``functional_repaired``, ``bp_data_remapped_row``, ``stop_last_address`` and
+  ``read_fail_lost`` on the large build's single-port 256-word array and its 64-bit arrays,
+- ``scan_load_capture`` and ``scan_capture_after_load`` on 128 chains,
+- ``power_budget`` with 64 arrays under the large build's budget.
+
+Eight second seeds of the small build are in the long list too, because in the last full run the
+rest of the CI list reached every line, branch and cover point that they reached. Each of these tests
+keeps its first seed in CI.
 
 .. list-table::
    :header-rows: 1
@@ -362,9 +381,18 @@ and the instrumented binaries never mix. The test lists and the pass and fail ru
 ``make test``, and every process writes its own data file (each top-level test writes one next to
 its log). ``make coverage-report`` merges the data per build with ``verilator_coverage``, writes the
 annotated sources and a per-file table of missed lines and branches under
-``build/coverage/report/<build>``, and fails if either build is under 90% of lines or of branches or
+``build/coverage/report/<build>``, and fails if a build is under 90% of lines or of branches or
 a listed cover point is missed. ``make coverage`` runs both. CI runs ``make test COVERAGE=1`` in place
 of the plain test run, followed by ``make coverage-report``.
+
+The report in CI covers the small build only, because the large build runs only part of its
+top-level tests in CI. ``make coverage-long`` runs the CI list and the long list on the coverage
+builds and reports the large build over both, against the same thresholds and cover points. The long
+list writes its logs and data to ``logs-long`` beside the CI list's ``logs``. We checked the split on
+the per-test data of the run below. Over the large build's CI list and the unit benches the large
+build reaches 96.87% of lines and 96.19% of branches, but 29 cover points that the moved runs hit in
+that run are missed, besides four that only tests of the long list aim at. The small build's figures
+and misses do not change when the moved seeds are left out.
 
 A bench that runs one build counts toward that build. The slice bench runs the array shapes of both
 builds and the TAP crossing stress bench reads no build constant, so their data counts toward both.
@@ -419,8 +447,10 @@ points, which are now listed as known misses with their reasons. The figures cou
      - 231 of 234
      - 3
 
-Five of the large build's known misses come from tests that run on the large build only in the long
-list. The CI time is discussed in the known issues.
+The large build's row comes from its former CI list, which held most tests on both builds. Five of
+its known misses came from tests that ran on the large build only in the long list, and four of those
+are no longer listed, since ``make coverage-long`` runs them. ``make coverage-long`` has not been run
+yet. The CI time is discussed in the known issues.
 
 Cover points
 ------------

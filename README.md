@@ -67,11 +67,12 @@ The known issues, including the top-level tests that fail today, are listed in
 make lint      # Verilator -Wall and slang on both builds
 make elab      # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make test      # unit benches, reference-model checks and the top-level suite
-make coverage  # the same tests on coverage builds, then line, branch and cover-point figures per build
+make coverage  # the same tests on coverage builds, then line, branch and cover-point figures of the small build
 make formal    # the short list of formal proofs
 make mutants   # every row of the mutant table against its test or its equivalence proof
 make model     # protocol models (outside CI)
-make test-top-long  # long top-level runs that measure the targets (outside CI)
+make test-top-long  # long top-level runs that measure the targets, and the large build's other runs (outside CI)
+make coverage-long  # coverage of the large build over the CI and long lists (outside CI)
 make test-framer-long  # frame lock on 100,000 corrupted packets per port (outside CI)
 make test-ra-long      # repair rate on 20,000 fault maps (outside CI)
 make formal-long    # deeper and full proofs (outside CI)
@@ -83,8 +84,10 @@ make gate-small       # the small build's netlist under one test and from X thro
 
 The test command is `.ci/run`, which installs what the checks need and runs lint, elab,
 `make test COVERAGE=1` with `make coverage-report`, formal and every mutant row. `make test` alone runs
-the same tests on plain builds. With 8 cores or more, lint, elab and the proofs run on one core beside
-the tests, and the coverage report runs beside the mutants. In CI the frame-lock check runs on 20,000
+the same tests on plain builds. In CI the large build runs only the top-level tests of what the small
+build lacks (its array shapes, 16 nodes, 128 chains and budget), so its coverage is measured by
+`make coverage-long`. With 8 cores or more, lint, elab and the proofs run on one core beside
+the tests, and the coverage report runs beside the mutants. In CI the frame-lock check runs on 5,000
 packets per port and the repair-rate check on 4,000 maps; the figures below come from the long targets. The team's synthesis, layout, simulation and equivalence tools are
 reached through [tools/](tools/README.rst), which also describes the simulator and gate-level runs.
 
@@ -100,7 +103,7 @@ reached through [tools/](tools/README.rst), which also describes the simulator a
 | full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.7% at 4096 | `make test-top-long` (`full_run_bound`) |
 | setup at the slow corner, 2,353 ps, synthesis | no negative slack | large build missed by 37.7 ps in the redundancy intake, small build by 64.1 ps in the ring router (listed); layout estimates +9 ps and +49 ps, see doc/timing.rst | `make synth-large`, `make synth-small` |
 | layout of the small build whole, 2,353 ps and 20,000 ps at the slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | every net routed, 0 DRC violations, hold +15.38 ps (slow) and +13.03 ps (fast), setup +1,001.07 ps (fast), setup missed by 91.36 ps at the slow corner, equal to the synthesized netlist but not proved equal to the RTL (listed) | `make pnr` |
-| line and branch coverage of the RTL over the benches and the top-level CI list | 90% of lines and of branches in each build | large 98.50% of lines and 97.20% of branches, small 99.00% and 97.66%; cover points 226 and 231 of 234 hit, the rest listed as known misses | `make coverage` |
+| line and branch coverage of the RTL over the benches and the top-level lists | 90% of lines and of branches in each build | small 99.00% of lines and 97.66% of branches over the CI list, 231 of 234 cover points hit and the rest listed as known misses; large 98.50% and 97.20%, 226 of 234, over its former CI list (`make coverage-long` not yet run) | `make coverage`, `make coverage-long` |
 
 The scan figures were measured on the current RTL. The top-level repair rate and the full-run figures
 come from the long list on the RTL before the latest changes to the framer, the TAP bridge, the march
