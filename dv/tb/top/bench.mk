@@ -94,6 +94,6 @@ endef
 test-top: $(TOP_BUILD)/sram_model_test build-top-large build-top-small
 	$(call top_suite,ci,model,$(TOP_SUITE),logs)
 
-# Runs past a minute each, outside CI
+# The long list, outside CI: runs past a minute each and the large build's runs that CI leaves out
 test-top-long: build-top-large build-top-small
 	$(call top_suite,long,,$(TOP_LONG_SUITE),logs-long)
