@@ -64,12 +64,12 @@ Targets
   moved to the long list, the large build's coverage moved to ``make coverage-long``, the frame-lock
   check in CI runs on 5,000 packets per port, and the router, root, repair and scan benches compile
   without optimization. From that run's per-test times, and from the top-level models and the
-  changed benches built and run again on 2 shared cores, the test stage now comes to about 10,500 s
-  of processor time (top-level models 2,370 s, the large build's list 1,547 s, the small build's
+  changed benches built and run again on 2 shared cores, the test stage now comes to about 10,700 s
+  of processor time (top-level models 2,370 s, the large build's list 1,741 s, the small build's
   list 3,090 s, unit benches about 3,500 s). With the proofs (1,313 s) and the mutants (8,212 s in
   that run, less what the cheaper bench builds save, which has not been measured) the whole run is
-  still near 19,000 s against an aim of 10,000 s. On 2 cores, where the stages run in turn, that is
-  about 160 minutes, over the 120 minutes that CI allows. The mutant rows, each of which rebuilds a
+  still near 20,000 s against an aim of 10,000 s. On 2 cores, where the stages run in turn, that is
+  about 170 minutes, over the 120 minutes that CI allows. The mutant rows, each of which rebuilds a
   bench or the small top-level model and runs a whole unit target, are the largest part left. No
   whole ``.ci/run`` of the current lists has run.
 - The whole long list (``make test-top-long``) has not run on the current RTL. ``scan_efficiency``
