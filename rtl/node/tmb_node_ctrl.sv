@@ -49,8 +49,6 @@ module tmb_node_ctrl
   } ctrl_state_e;
 
   localparam int PAYLOAD_COUNT_BITS = 6;
-  localparam int STATUS_WORDS_PER_SLOT = 5;
-  localparam int STATUS_WORDS = 1 + SLOTS * STATUS_WORDS_PER_SLOT;
 
   ctrl_state_e ctrl_state;
   logic response_done;
@@ -570,142 +568,63 @@ module tmb_node_ctrl
   assign fail_ctrl.pop = pop_pulse;
   assign fail_ctrl.pop_count = fail_ack;
 
-  // STATUS WORDS
-  word_t [SLOTS-1:0][STATUS_WORDS_PER_SLOT-1:0] slot_status;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_status
-    assign slot_status[s][0] = {
-      9'd0,
-      seq_ctrl[s].stop_op,
-      seq_ctrl[s].stop_element,
-      fail_ctrl.occupancy[s],
-      1'b0,
-      seq_ctrl[s].stop_cause,
-      1'b0,
-      run_flags[s].stop_on_fail,
-      run_flags[s].raw_view,
-      run_flags[s].diagnosis,
-      fail_ctrl.fail_reads[s] != '0,
-      seq_ctrl[s].state
-    };
-    assign slot_status[s][1] = {fail_ctrl.dropped[s], 4'd0, seq_ctrl[s].stop_row};
-    assign slot_status[s][2] = {fail_ctrl.fail_rows[s], fail_ctrl.fail_reads[s]};
-    assign slot_status[s][3] = {16'd0, fail_ctrl.fail_cols[s]};
-    assign slot_status[s][4] = seq_ctrl[s].run_cycles;
-  end
-
-  // STATUS SNAPSHOT
-  // Every word of a READ_STATUS response comes from the clock of its decode. The fail capture
-  // counts dropped records one clock and failing columns two clocks after the compare, so those
-  // two counts are taken that much later to cover exactly the reads counted in the snapshot.
-  word_t [STATUS_WORDS-1:0] status_live;
-  word_t [STATUS_WORDS-1:0] status_snapshot;
-  logic status_take;
-  logic [1:0] status_late;  // clocks after the take
-
-  assign status_live[0] = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_status_live
-    for (genvar j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin : g_word
-      assign status_live[1+s*STATUS_WORDS_PER_SLOT+j] = slot_status[s][j];
-    end
-  end
-
-  assign status_take = ctrl_state == CTRL_DECODE && request_opcode == OP_READ_STATUS;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      status_late <= '0;
-    end else begin
-      status_late <= {status_late[0], status_take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      status_snapshot <= '0;
-    end else begin
-      if (status_take) begin
-        status_snapshot <= status_live;
-      end
-      for (int s = 0; s < SLOTS; s++) begin
-        if (status_late[0]) begin
-          status_snapshot[2+s*STATUS_WORDS_PER_SLOT][31:16] <= fail_ctrl.dropped[s];
-        end
-        if (status_late[1]) begin
-          status_snapshot[4+s*STATUS_WORDS_PER_SLOT][15:0] <= fail_ctrl.fail_cols[s];
-        end
-      end
-    end
-  end
-
-  // SCAN REPORT SNAPSHOT
-  // The unload goes on while the response words are issued, so a SCAN_READ answers from the report
-  // as it stood in its decode clock.
-  word_t [3:0] scan_snapshot;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      scan_snapshot <= '0;
-    end else if (ctrl_state == CTRL_DECODE && request_opcode == OP_SCAN_READ) begin
-      scan_snapshot <= scan_report;
-    end
-  end
-
   // RESPONSE PAYLOAD
+  stop_cause_e [SLOTS-1:0] stop_cause;
+  logic [SLOTS-1:0][ELEMENT_BITS-1:0] stop_element;
+  logic [SLOTS-1:0][OP_INDEX_BITS-1:0] stop_op;
+  logic [SLOTS-1:0][ROW_BITS-1:0] stop_row;
+  word_t [SLOTS-1:0] run_cycles;
   logic [5:0] payload_index;
   word_t payload_word;
-  word_t status_word;
-  repair_t repair_read;
-  repair_t ra_read;
 
-  always_comb begin
-    status_word = status_snapshot[0];
-    for (int w = 1; w < STATUS_WORDS; w++) begin
-      if (payload_index == 6'(w)) status_word = status_snapshot[w];
-    end
+  for (genvar s = 0; s < SLOTS; s++) begin : g_stop
+    assign stop_cause[s] = seq_ctrl[s].stop_cause;
+    assign stop_element[s] = seq_ctrl[s].stop_element;
+    assign stop_op[s] = seq_ctrl[s].stop_op;
+    assign stop_row[s] = seq_ctrl[s].stop_row;
+    assign run_cycles[s] = seq_ctrl[s].run_cycles;
   end
 
-  assign repair_read = repair_active[verdict_slot];
-  assign ra_read = ra_repair[verdict_slot];
-
-  always_comb begin
-    payload_word = '0;
-    if (verdict_flag_response) begin
-      payload_word = (payload_index == 6'd0) ? {24'd0, verdict_refused, verdict_acted} :
-          32'(verdict_acted_count);
-    end else if (request_opcode == OP_WRITE_REPAIR ||
-                 (request_opcode == OP_READ_REPAIR && verdict_status == ST_OK)) begin
-      payload_word = (payload_index == 6'd0) ? {3'd0, repair_read.row1, 3'd0, repair_read.row0} :
-          {14'd0, repair_read.col1, repair_read.col0};
-    end else if (verdict_status == ST_OK) begin
-      case (request_opcode)
-        OP_ECHO: payload_word = payload[payload_index[4:0]];
-        OP_READ_STATUS: payload_word = status_word;
-        OP_READ_RA: begin
-          unique case (payload_index)
-            6'd0: begin
-              payload_word = {
-                22'd0,
-                ra_cols_used[verdict_slot],
-                2'd0,
-                ra_rows_used[verdict_slot],
-                2'd0,
-                ra_result[verdict_slot]
-              };
-            end
-            6'd1: payload_word = {3'd0, ra_read.row1, 3'd0, ra_read.row0};
-            default: payload_word = {14'd0, ra_read.col1, ra_read.col0};
-          endcase
-        end
-        OP_SCAN_READ: payload_word = scan_snapshot[payload_index[1:0]];
-        OP_READ_FAIL: begin
-          payload_word = {8'd0, verdict_dropped, verdict_fail_left, verdict_fail_returned};
-        end
-        default: payload_word = '0;
-      endcase
-    end
-  end
+  tmb_node_readout #(
+      .NODE_ID(NODE_ID)
+  ) readout (
+      .clk          (clk),
+      .rst          (rst),
+      .decode_cycle (ctrl_state == CTRL_DECODE),
+      .opcode       (request_opcode),
+      .payload      (payload),
+      .status       (verdict_status),
+      .flag_response(verdict_flag_response),
+      .acted        (verdict_acted),
+      .refused      (verdict_refused),
+      .acted_count  (verdict_acted_count),
+      .slot         (verdict_slot),
+      .dropped      (verdict_dropped),
+      .fail_left    (verdict_fail_left),
+      .fail_returned(verdict_fail_returned),
+      .budget       (budget),
+      .configured   (configured),
+      .run_flags    (run_flags),
+      .array_state  (array_state),
+      .stop_cause   (stop_cause),
+      .stop_element (stop_element),
+      .stop_op      (stop_op),
+      .stop_row     (stop_row),
+      .run_cycles   (run_cycles),
+      .repair_active(repair_active),
+      .occupancy    (fail_ctrl.occupancy),
+      .fail_reads   (fail_ctrl.fail_reads),
+      .fail_rows    (fail_ctrl.fail_rows),
+      .fail_cols    (fail_ctrl.fail_cols),
+      .fail_dropped (fail_ctrl.dropped),
+      .scan_report  (scan_report),
+      .ra_result    (ra_result),
+      .ra_repair    (ra_repair),
+      .ra_rows_used (ra_rows_used),
+      .ra_cols_used (ra_cols_used),
+      .payload_index(payload_index),
+      .payload_word (payload_word)
+  );
 
   // RESPONSE
   route_t   response_route;

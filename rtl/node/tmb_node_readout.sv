@@ -1,0 +1,187 @@
+// Response payload of the node controller, with the status and scan report snapshots.
+module tmb_node_readout
+  import tmb_pkg::*;
+  import tmb_build_pkg::*;
+#(
+    parameter int NODE_ID = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    // REQUEST
+    input logic                        decode_cycle,
+    input logic  [    OPCODE_BITS-1:0] opcode,
+    input word_t [MAX_CMD_PAYLOAD-1:0] payload,
+
+    // VERDICT
+    input status_e                    status,
+    input logic                       flag_response,
+    input logic    [       SLOTS-1:0] acted,
+    input logic    [       SLOTS-1:0] refused,
+    input logic    [             2:0] acted_count,
+    input logic    [   SLOT_BITS-1:0] slot,
+    input logic    [COUNTER_BITS-1:0] dropped,
+    input logic    [             3:0] fail_left,
+    input logic    [             3:0] fail_returned,
+
+    // NODE STATE
+    input logic         [WEIGHT_BITS-1:0]                    budget,
+    input logic                                              configured,
+    input start_flags_t [      SLOTS-1:0]                    run_flags,
+    input array_state_e [      SLOTS-1:0]                    array_state,
+    input stop_cause_e  [      SLOTS-1:0]                    stop_cause,
+    input logic         [      SLOTS-1:0][ ELEMENT_BITS-1:0] stop_element,
+    input logic         [      SLOTS-1:0][OP_INDEX_BITS-1:0] stop_op,
+    input logic         [      SLOTS-1:0][     ROW_BITS-1:0] stop_row,
+    input word_t        [      SLOTS-1:0]                    run_cycles,
+    input repair_t      [      SLOTS-1:0]                    repair_active,
+
+    // FAIL COUNTERS
+    input logic [SLOTS-1:0][             3:0] occupancy,
+    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_reads,
+    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_rows,
+    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_cols,
+    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_dropped,
+
+    // SCAN AND REDUNDANCY ANALYSIS
+    input word_t                  [      3:0]      scan_report,
+    input tmb_ra_pkg::ra_result_e [SLOTS-1:0]      ra_result,
+    input repair_t                [SLOTS-1:0]      ra_repair,
+    input logic                   [SLOTS-1:0][1:0] ra_rows_used,
+    input logic                   [SLOTS-1:0][1:0] ra_cols_used,
+
+    // PAYLOAD WORD
+    input  logic  [5:0] payload_index,
+    output word_t       payload_word
+);
+
+  localparam int STATUS_WORDS_PER_SLOT = 5;
+  localparam int STATUS_WORDS = 1 + SLOTS * STATUS_WORDS_PER_SLOT;
+
+  // STATUS WORDS
+  word_t [SLOTS-1:0][STATUS_WORDS_PER_SLOT-1:0] slot_status;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_status
+    assign slot_status[s][0] = {
+      9'd0,
+      stop_op[s],
+      stop_element[s],
+      occupancy[s],
+      1'b0,
+      stop_cause[s],
+      1'b0,
+      run_flags[s].stop_on_fail,
+      run_flags[s].raw_view,
+      run_flags[s].diagnosis,
+      fail_reads[s] != '0,
+      array_state[s]
+    };
+    assign slot_status[s][1] = {fail_dropped[s], 4'd0, stop_row[s]};
+    assign slot_status[s][2] = {fail_rows[s], fail_reads[s]};
+    assign slot_status[s][3] = {16'd0, fail_cols[s]};
+    assign slot_status[s][4] = run_cycles[s];
+  end
+
+  // STATUS SNAPSHOT
+  // Every word of a READ_STATUS response comes from the clock of its decode. The fail capture
+  // counts dropped records one clock and failing columns two clocks after the compare, so those
+  // two counts are taken that much later to cover exactly the reads counted in the snapshot.
+  word_t [STATUS_WORDS-1:0] status_live;
+  word_t [STATUS_WORDS-1:0] status_snapshot;
+  logic status_take;
+  logic [1:0] status_late;  // clocks after the take
+
+  assign status_live[0] = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_status_live
+    for (genvar j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin : g_word
+      assign status_live[1+s*STATUS_WORDS_PER_SLOT+j] = slot_status[s][j];
+    end
+  end
+
+  assign status_take = decode_cycle && opcode == OP_READ_STATUS;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status_late <= '0;
+    end else begin
+      status_late <= {status_late[0], status_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status_snapshot <= '0;
+    end else begin
+      if (status_take) begin
+        status_snapshot <= status_live;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (status_late[0]) begin
+          status_snapshot[2+s*STATUS_WORDS_PER_SLOT][31:16] <= fail_dropped[s];
+        end
+        if (status_late[1]) begin
+          status_snapshot[4+s*STATUS_WORDS_PER_SLOT][15:0] <= fail_cols[s];
+        end
+      end
+    end
+  end
+
+  // SCAN REPORT SNAPSHOT
+  // The unload goes on while the response words are issued, so a SCAN_READ answers from the report
+  // as it stood in its decode clock.
+  word_t [3:0] scan_snapshot;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scan_snapshot <= '0;
+    end else if (decode_cycle && opcode == OP_SCAN_READ) begin
+      scan_snapshot <= scan_report;
+    end
+  end
+
+  // PAYLOAD WORD
+  word_t   status_word;
+  repair_t repair_read;
+  repair_t ra_read;
+
+  always_comb begin
+    status_word = status_snapshot[0];
+    for (int w = 1; w < STATUS_WORDS; w++) begin
+      if (payload_index == 6'(w)) status_word = status_snapshot[w];
+    end
+  end
+
+  assign repair_read = repair_active[slot];
+  assign ra_read = ra_repair[slot];
+
+  always_comb begin
+    payload_word = '0;
+    if (flag_response) begin
+      payload_word = (payload_index == 6'd0) ? {24'd0, refused, acted} : 32'(acted_count);
+    end else if (opcode == OP_WRITE_REPAIR || (opcode == OP_READ_REPAIR && status == ST_OK)) begin
+      payload_word = (payload_index == 6'd0) ? {3'd0, repair_read.row1, 3'd0, repair_read.row0} :
+          {14'd0, repair_read.col1, repair_read.col0};
+    end else if (status == ST_OK) begin
+      case (opcode)
+        OP_ECHO: payload_word = payload[payload_index[4:0]];
+        OP_READ_STATUS: payload_word = status_word;
+        OP_READ_RA: begin
+          unique case (payload_index)
+            6'd0: begin
+              payload_word = {
+                22'd0, ra_cols_used[slot], 2'd0, ra_rows_used[slot], 2'd0, ra_result[slot]
+              };
+            end
+            6'd1: payload_word = {3'd0, ra_read.row1, 3'd0, ra_read.row0};
+            default: payload_word = {14'd0, ra_read.col1, ra_read.col0};
+          endcase
+        end
+        OP_SCAN_READ: payload_word = scan_snapshot[payload_index[1:0]];
+        OP_READ_FAIL: payload_word = {8'd0, dropped, fail_left, fail_returned};
+        default: payload_word = '0;
+      endcase
+    end
+  end
+
+endmodule
