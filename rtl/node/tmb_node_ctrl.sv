@@ -334,11 +334,27 @@ module tmb_node_ctrl
     end
   end
 
+  // COMMAND FIELDS
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved bits are checked at the decode
+  fail_read_t fail_read;
+  scan_config_t scan_config;
+  repair_rows_word_t repair_rows;
+  repair_cols_word_t repair_cols;
+  // verilator lint_on UNUSEDSIGNAL
+  start_flags_t start_request;
+  logic [3:0] fail_ack;
+
+  assign fail_read = fail_read_t'(payload[0]);
+  assign scan_config = scan_config_t'(payload[0]);
+  assign repair_rows = repair_rows_word_t'(payload[0]);
+  assign repair_cols = repair_cols_word_t'(payload[1]);
+  assign start_request = start_flags_t'(payload[0]);
+  assign fail_ack = fail_read.acknowledge;
+
   // RUN CONTROL PULSES
   // Pulses and run settings are taken from the decode itself, so the sequencers see them
   // together in the execute cycle.
-  start_flags_t start_request;
-  logic [3:0] fail_ack;
   logic decode_ok;
   logic execute_ok;
   logic [SLOTS-1:0] start_pulse;
@@ -352,9 +368,7 @@ module tmb_node_ctrl
   logic [SLOTS-1:0] diagnosis;
   logic [SLOTS-1:0] stop_on_fail;
 
-  assign start_request = start_flags_t'(payload[0]);
-  assign fail_ack = payload[0][3:0];
-  assign decode_ok = ctrl_state == CTRL_DECODE && decode_status == ST_OK;
+  assign decode_ok  = ctrl_state == CTRL_DECODE && decode_status == ST_OK;
   assign execute_ok = ctrl_state == CTRL_EXECUTE && verdict_status == ST_OK;
 
   always_ff @(posedge clk) begin
@@ -479,9 +493,9 @@ module tmb_node_ctrl
     end else begin
       scan_config_write <= execute_ok && request_opcode == OP_SCAN_CONFIG;
       if (execute_ok && request_opcode == OP_SCAN_CONFIG) begin
-        scan_chain_length <= payload[0][15:0];
-        scan_capture_count <= payload[0][19:16];
-        scan_compare <= payload[0][20];
+        scan_chain_length <= scan_config.chain_length;
+        scan_capture_count <= scan_config.capture_count;
+        scan_compare <= scan_config.compare;
         scan_compare_mask <= payload[1][CHAINS_PER_NODE-1:0];
       end
     end
@@ -545,10 +559,10 @@ module tmb_node_ctrl
 
     assign wrap_ctrl[s].repair_write = repair_write_pulse[s] || apply_pulse[s];
     assign wrap_ctrl[s].repair_value = apply_pulse[s] ? ra_repair[s] : '{
-            col1: '{valid: payload[1][17], col: payload[1][16:9]},
-            col0: '{valid: payload[1][8], col: payload[1][7:0]},
-            row1: '{valid: payload[0][28], row: payload[0][27:16]},
-            row0: '{valid: payload[0][12], row: payload[0][11:0]}
+            col1: repair_cols.col1,
+            col0: repair_cols.col0,
+            row1: repair_rows.row1,
+            row0: repair_rows.row0
         };
   end
 

@@ -48,6 +48,7 @@ module tmb_node_decode
 
   localparam int LANE_BITS = $clog2(RF_LANES);
   localparam int PER_LANE_BITS = $clog2(RF_ELEMENTS_PER_LANE);
+  localparam op_kind_e OP_KIND_UNDEFINED = op_kind_e'(2'd3);
 
   // BUILD CONSTANTS
   function automatic logic [SLOTS-1:0] two_port_slots();
@@ -140,14 +141,14 @@ module tmb_node_decode
     assign element_reserved[e] = element.pause ? (payload[e+1][30:24] != '0) :
         (element.reserved != '0 || unknown_ops != '0);
 
-    // Operation kind 3 is not defined
     assign rdw_ops[0] = element.ops[0].kind == OP_KIND_RDW;
-    assign unknown_ops[0] = element.ops[0].kind == 2'd3;
+    assign unknown_ops[0] = element.ops[0].kind == OP_KIND_UNDEFINED;
 
     for (genvar j = 1; j < MAX_OPS; j++) begin : g_op
       assign rdw_ops[j] = (OP_INDEX_BITS'(j) <= element.last_op) &&
           (element.ops[j].kind == OP_KIND_RDW);
-      assign unknown_ops[j] = (OP_INDEX_BITS'(j) <= element.last_op) && (element.ops[j].kind == 2'd3);
+      assign unknown_ops[j] = (OP_INDEX_BITS'(j) <= element.last_op) &&
+          (element.ops[j].kind == OP_KIND_UNDEFINED);
     end
 
     assign element_rdw[e]   = !element.pause && (rdw_ops != '0);
@@ -174,6 +175,7 @@ module tmb_node_decode
 
   // SET_BP FIELDS
   bp_control_t bp_control;
+  bp_vector_t bp_vector;
   logic [4:0] vector_register;
   logic [5:0] vector_element;
   logic vector_bank;
@@ -181,8 +183,9 @@ module tmb_node_decode
   logic bp_bad;
 
   assign bp_control = bp_control_t'(payload[0]);
-  assign vector_register = payload[1][4:0];
-  assign vector_element = payload[1][21:16];
+  assign bp_vector = bp_vector_t'(payload[1]);
+  assign vector_register = bp_vector.vreg;
+  assign vector_element = bp_vector.element;
   assign vector_bank = vector_register[0];
   assign bp_index = bp_control.index;
   assign bp_data_enable = bp_control.data_enable;
@@ -206,36 +209,52 @@ module tmb_node_decode
   assign bp_depth = slot_depth[bp_target_slot];
   assign bp_bad = length != (bp_control.data_enable ? 9'd13 : 9'd3) ||
       bp_control.reserved != '0 || bp_control.reserved_low != '0 ||
-      (bp_control.vector_form ? (payload[1][31:22] != '0 || payload[1][15:5] != '0 ||
+      (bp_control.vector_form ? (bp_vector.reserved_high != '0 || bp_vector.reserved_low != '0 ||
       payload[2] != '0 || 32'(vector_element) >= RF_ELEMENTS) :
       (payload[1][WORD_BITS-1:ROW_BITS] != '0 || payload[2][WORD_BITS-1:ROW_BITS] != '0)) ||
       (ROW_BITS + 1)'(bp_target_row) >= bp_depth;
 
   // READ_FAIL FIELDS
+  fail_read_t fail_read;
   logic [3:0] fail_occupancy;
   logic [3:0] fail_ack;
   logic [3:0] fail_max;
 
+  assign fail_read = fail_read_t'(payload[0]);
   assign fail_occupancy = occupancy[target_slot];
-  assign fail_ack = payload[0][3:0];
-  assign fail_max = (payload[0][7:4] == 4'd0 || payload[0][7:4] > 4'(MAX_RECORDS_PER_READ)) ?
-      4'(MAX_RECORDS_PER_READ) : payload[0][7:4];
+  assign fail_ack = fail_read.acknowledge;
+  assign fail_max = (fail_read.max_records == 4'd0 ||
+      fail_read.max_records > 4'(MAX_RECORDS_PER_READ)) ?
+      4'(MAX_RECORDS_PER_READ) : fail_read.max_records;
   assign fail_left = fail_occupancy - fail_ack;
   assign fail_returned = (fail_left < fail_max) ? fail_left : fail_max;
 
   // WRITE_REPAIR FIELDS
+  repair_rows_word_t repair_rows;
+  repair_cols_word_t repair_cols;
   logic repair_bad;
   logic [ROW_BITS:0] repair_depth;
   logic [COL_BITS:0] repair_width;
 
+  assign repair_rows = repair_rows_word_t'(payload[0]);
+  assign repair_cols = repair_cols_word_t'(payload[1]);
   assign repair_depth = slot_depth[target_slot];
   assign repair_width = slot_width[target_slot];
   // Rows and columns are checked whether their valid bits are set or not
-  assign repair_bad = length < 9'd2 || payload[0][31:29] != '0 || payload[0][15:13] != '0 ||
-      payload[1][31:18] != '0 || (ROW_BITS + 1)'(payload[0][27:16]) >= repair_depth ||
-      (ROW_BITS + 1)'(payload[0][11:0]) >= repair_depth ||
-      (COL_BITS + 1)'(payload[1][16:9]) >= repair_width ||
-      (COL_BITS + 1)'(payload[1][7:0]) >= repair_width;
+  assign repair_bad = length < 9'd2 || repair_rows.reserved_high != '0 ||
+      repair_rows.reserved_low != '0 || repair_cols.reserved != '0 ||
+      (ROW_BITS + 1)'(repair_rows.row1.row) >= repair_depth ||
+      (ROW_BITS + 1)'(repair_rows.row0.row) >= repair_depth ||
+      (COL_BITS + 1)'(repair_cols.col1.col) >= repair_width ||
+      (COL_BITS + 1)'(repair_cols.col0.col) >= repair_width;
+
+  // SCAN_CONFIG FIELDS
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the reserved bits and the capture count are checked
+  scan_config_t scan_config;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign scan_config = scan_config_t'(payload[0]);
 
   // STATUS BY OPCODE
   // verilator lint_off UNUSEDSIGNAL
@@ -310,11 +329,11 @@ module tmb_node_decode
         end
 
         OP_READ_STATUS: begin
-          response_length = len_t'(1 + SLOTS * 5);
+          response_length = len_t'(1 + SLOTS * STATUS_WORDS_PER_SLOT);
         end
 
         OP_READ_FAIL: begin
-          if (length != 9'd1 || payload[0][WORD_BITS-1:8] != '0 || fail_ack > fail_occupancy) begin
+          if (length != 9'd1 || fail_read.reserved != '0 || fail_ack > fail_occupancy) begin
             status = ST_PARAM_ERROR;
           end else response_length = len_t'(fail_returned) * len_t'(RECORD_WORDS) + 1'b1;
         end
@@ -330,7 +349,7 @@ module tmb_node_decode
 
         OP_SCAN_CONFIG: begin
           flag_response = 1'b1;
-          if (length != 9'd2 || payload[0][WORD_BITS-1:21] != '0 || payload[0][19:16] == 4'd0 ||
+          if (length != 9'd2 || scan_config.reserved != '0 || scan_config.capture_count == 4'd0 ||
               payload[1][WORD_BITS-1:CHAINS_PER_NODE] != '0) begin
             status = ST_PARAM_ERROR;
           end

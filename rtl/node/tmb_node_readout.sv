@@ -55,7 +55,6 @@ module tmb_node_readout
     output word_t       payload_word
 );
 
-  localparam int STATUS_WORDS_PER_SLOT = 5;
   localparam int STATUS_WORDS = 1 + SLOTS * STATUS_WORDS_PER_SLOT;
 
   // STATUS WORDS
@@ -141,9 +140,13 @@ module tmb_node_readout
   end
 
   // PAYLOAD WORD
-  word_t   status_word;
+  word_t status_word;
   repair_t repair_read;
   repair_t ra_read;
+  repair_rows_word_t repair_rows;
+  repair_cols_word_t repair_cols;
+  repair_rows_word_t ra_rows;
+  repair_cols_word_t ra_cols;
 
   always_comb begin
     status_word = status_snapshot[0];
@@ -154,14 +157,27 @@ module tmb_node_readout
 
   assign repair_read = repair_active[slot];
   assign ra_read = ra_repair[slot];
+  assign repair_rows = '{
+          reserved_high: '0,
+          row1: repair_read.row1,
+          reserved_low: '0,
+          row0: repair_read.row0
+      };
+  assign repair_cols = '{reserved: '0, col1: repair_read.col1, col0: repair_read.col0};
+  assign ra_rows = '{
+          reserved_high: '0,
+          row1: ra_read.row1,
+          reserved_low: '0,
+          row0: ra_read.row0
+      };
+  assign ra_cols = '{reserved: '0, col1: ra_read.col1, col0: ra_read.col0};
 
   always_comb begin
     payload_word = '0;
     if (flag_response) begin
       payload_word = (payload_index == 6'd0) ? {24'd0, refused, acted} : 32'(acted_count);
     end else if (opcode == OP_WRITE_REPAIR || (opcode == OP_READ_REPAIR && status == ST_OK)) begin
-      payload_word = (payload_index == 6'd0) ? {3'd0, repair_read.row1, 3'd0, repair_read.row0} :
-          {14'd0, repair_read.col1, repair_read.col0};
+      payload_word = (payload_index == 6'd0) ? word_t'(repair_rows) : word_t'(repair_cols);
     end else if (status == ST_OK) begin
       case (opcode)
         OP_ECHO: payload_word = payload[payload_index[4:0]];
@@ -173,8 +189,8 @@ module tmb_node_readout
                 22'd0, ra_cols_used[slot], 2'd0, ra_rows_used[slot], 2'd0, ra_result[slot]
               };
             end
-            6'd1: payload_word = {3'd0, ra_read.row1, 3'd0, ra_read.row0};
-            default: payload_word = {14'd0, ra_read.col1, ra_read.col0};
+            6'd1: payload_word = ra_rows;
+            default: payload_word = ra_cols;
           endcase
         end
         OP_SCAN_READ: payload_word = scan_snapshot[payload_index[1:0]];

@@ -372,6 +372,14 @@ package tmb_pkg;
     logic        index;
   } bp_control_t;
 
+  // SET_BP word 1 in vector form
+  typedef struct packed {
+    logic [9:0]  reserved_high;
+    logic [5:0]  element;
+    logic [10:0] reserved_low;
+    logic [4:0]  vreg;
+  } bp_vector_t;
+
   // FAIL RECORDS
   localparam int FAIL_FIFO_DEPTH = 8;
   localparam int MAX_DATA_BITS = 144;
@@ -379,6 +387,13 @@ package tmb_pkg;
   localparam int SYNDROME_WORDS = 5;
   localparam int RECORD_WORDS = 2 + SYNDROME_WORDS;
   localparam int MAX_RECORDS_PER_READ = 8;
+
+  // READ_FAIL payload word 0
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic [3:0]  max_records;  // 0 reads the most allowed
+    logic [3:0]  acknowledge;
+  } fail_read_t;
 
   typedef struct packed {
     logic [1:0]               slot;
@@ -417,6 +432,31 @@ package tmb_pkg;
     spare_row_t row1;
     spare_row_t row0;
   } repair_t;
+
+  // Repair words of WRITE_REPAIR, READ_REPAIR and READ_RA
+  typedef struct packed {
+    logic [2:0] reserved_high;
+    spare_row_t row1;
+    logic [2:0] reserved_low;
+    spare_row_t row0;
+  } repair_rows_word_t;
+
+  typedef struct packed {
+    logic [13:0] reserved;
+    spare_col_t  col1;
+    spare_col_t  col0;
+  } repair_cols_word_t;
+
+  // NODE STATUS AND SCAN SETTINGS
+  localparam int STATUS_WORDS_PER_SLOT = 5;
+
+  // SCAN_CONFIG payload word 0
+  typedef struct packed {
+    logic [10:0] reserved;
+    logic        compare;        // 0 MISR, 1 compare
+    logic [3:0]  capture_count;
+    logic [15:0] chain_length;   // in vectors
+  } scan_config_t;
 
   // INGRESS COUNTERS AND SETTINGS
   localparam int COUNTER_BITS = 16;

@@ -152,10 +152,10 @@ endmodule
 bind tmb_node_ctrl tmb_node_ctrl_checker node_ctrl_checker (
     .clk               (clk),
     .rst               (rst),
-    .command_decoded   (ctrl_state == 2'd1),
+    .command_decoded   (ctrl_state == CTRL_DECODE),
     .request_seq       (request_seq),
     .request_opcode    (request_opcode),
-    .busy              (ctrl_state != 2'd0),
+    .busy              (ctrl_state != CTRL_RECEIVE),
     .scan_hold         (scan_hold),
     .rsp_valid         (rsp_out.valid),
     .rsp_ready         (rsp_out.ready),
