@@ -1,4 +1,5 @@
 // Handshake, staging and chain timing properties of tmb_scan_node.
+
 // Checkers read only the fields they check, so unused bits are waived for the whole module.
 /* verilator lint_off UNUSEDSIGNAL */
 module tmb_scan_node_checker
@@ -147,7 +148,7 @@ bind tmb_scan_node tmb_scan_node_checker #(
     .shift_slot    (shift_slot),
     .start_shift   (start_shift),
     .start_slot    (start_slot),
-    .shifting      (engine_state == 2'd1),
+    .shifting      (engine_state == ENGINE_SHIFT),
     .shift_final   (engine_quiet),
     .take_slice    (take_slice),
     .fill_count    (fill_count),

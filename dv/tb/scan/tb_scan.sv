@@ -344,7 +344,7 @@ module tb_scan;
     config_compare <= 1'b0;
     config_compare_mask <= '0;
     capture_strobe <= 1'b0;
-    packet_epoch = '0;
+    packet_epoch   = '0;
     captures_given = 0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
