@@ -1,4 +1,5 @@
 // Port and reset properties of tmb_tap_bridge.
+
 // Checkers read only the fields they check, so unused bits are waived for the whole module.
 /* verilator lint_off UNUSEDSIGNAL */
 module tmb_tap_bridge_checker

@@ -1,4 +1,5 @@
 // Controller, instruction and PACKET update properties of tmb_tap.
+
 // Checkers read only the fields they check, so unused bits are waived for the whole module.
 /* verilator lint_off UNUSEDSIGNAL */
 module tmb_tap_checker

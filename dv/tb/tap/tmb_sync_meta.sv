@@ -1,5 +1,4 @@
-// Synchronizer model for the crossing stress test: a bit that changed just before the sampling
-// edge is taken as its old or new value at random, as a flop leaving metastability would.
+// Synchronizer model for the crossing stress test.
 module tmb_sync #(
     parameter int WIDTH = 1,
     parameter int STAGES = 2,
@@ -11,6 +10,8 @@ module tmb_sync #(
     output logic [WIDTH-1:0] sync_out
 );
 
+  // A bit that changed within the aperture before the edge is taken as its old or new value at
+  // random, as a flop leaving metastability would.
   localparam time APERTURE = 1500ps;
 
   logic [WIDTH-1:0] stage[STAGES];
