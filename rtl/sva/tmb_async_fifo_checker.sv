@@ -1,4 +1,5 @@
 // Pointer, handshake and clearing properties of tmb_async_fifo, checked on each side's clock.
+
 // Checkers read only the fields they check, so unused bits are waived for the whole module.
 /* verilator lint_off UNUSEDSIGNAL */
 module tmb_async_fifo_checker #(
