@@ -1,4 +1,5 @@
 // Buffer, table and merged-response properties of tmb_merge.
+
 // Checkers read only the fields they check, so unused bits are waived for the whole module.
 /* verilator lint_off UNUSEDSIGNAL */
 module tmb_merge_checker

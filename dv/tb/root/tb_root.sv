@@ -1,5 +1,4 @@
-// Testbench of the root controller and power scheduler, with responses predicted from the packet
-// formats and a priority check of every grant.
+// Testbench of the root controller and power scheduler.
 `timescale 1ns / 1ps
 module tb_root;
   import tmb_pkg::*;
