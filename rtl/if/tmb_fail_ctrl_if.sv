@@ -7,12 +7,12 @@ interface tmb_fail_ctrl_if;
   logic  [      SLOTS-1:0]                    diagnosis;
   logic  [      SLOTS-1:0]                    stop_on_fail;
   logic  [      SLOTS-1:0]                    clear;  // one cycle, empty FIFO and zero counters
-  logic  [BREAKPOINTS-1:0][              1:0] bp_slot;
+  logic  [BREAKPOINTS-1:0][    SLOT_BITS-1:0] bp_slot;
   logic  [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_value;
   logic  [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_mask;
 
   // Record read: word of the record at offset from the head, data one cycle later
-  logic  [            1:0]                    read_slot;
+  logic  [  SLOT_BITS-1:0]                    read_slot;
   logic  [            2:0]                    read_record;
   logic  [            2:0]                    read_word;
   word_t                                      read_data;

@@ -22,7 +22,7 @@ module tmb_node_ctrl_checker
     input logic                                config_write,
     input logic                                pop,
     input logic         [            3:0]      pop_count,
-    input logic         [            1:0]      read_slot,
+    input logic         [  SLOT_BITS-1:0]      read_slot,
     input logic         [      SLOTS-1:0][3:0] occupancy
 );
 
