@@ -165,6 +165,7 @@ module tmb_repair_ctrl
   logic header_valid;
   logic [4:0] entry_count;
   logic [4:0] entry_index;
+  logic entry_fetched;
   logic [INDEX_BITS:0] array_index;
   logic entry_overflow;
   logic [7:0] corrected_bits;
@@ -220,9 +221,15 @@ module tmb_repair_ctrl
   assign chain_start = chain_idle && ((state == REPAIR_LOAD) || (state == REPAIR_CAPTURE));
   assign chain_start_load = (state == REPAIR_LOAD);
   assign image_clear = (state == REPAIR_BOOT);
-  assign entry_word = signature[{entry_index[3:0], 1'b0}+5'd1];
-  assign entry_columns = signature[{entry_index[3:0], 1'b0}+5'd2];
-  assign image_write = (state == REPAIR_EXPAND) && (entry_index < entry_count) &&
+
+  // The entry's two words are registered a clock before their write, which keeps the signature
+  // mux off the image's write decode
+  always_ff @(posedge clk) begin
+    entry_word <= signature[{entry_index[3:0], 1'b0}+5'd1];
+    entry_columns <= signature[{entry_index[3:0], 1'b0}+5'd2];
+  end
+
+  assign image_write = (state == REPAIR_EXPAND) && entry_fetched && (entry_index < entry_count) &&
       ({1'b0, entry_word[31:26]} < 7'(ARRAYS)) && (entry_columns[31:18] == '0);
   assign image_write_index = INDEX_BITS'(entry_word[31:26]);
   assign image_write_value = '{
@@ -245,6 +252,7 @@ module tmb_repair_ctrl
       signature_length <= WORD_INDEX_BITS'(1);
       entry_count <= '0;
       entry_index <= '0;
+      entry_fetched <= 1'b0;
       array_index <= '0;
       entry_overflow <= 1'b0;
       corrected_bits <= '0;
@@ -317,11 +325,15 @@ module tmb_repair_ctrl
         REPAIR_EXPAND: begin
           if (entry_index == entry_count) begin
             state <= REPAIR_LOAD;
+          end else if (!entry_fetched) begin
+            entry_fetched <= 1'b1;
           end else if (!image_write) begin
+            entry_fetched <= 1'b0;
             failure <= ST_FUSE_ERROR;
-            state   <= REPAIR_BOOT_END;
+            state <= REPAIR_BOOT_END;
           end else begin
-            entry_index <= entry_index + 1'b1;
+            entry_fetched <= 1'b0;
+            entry_index   <= entry_index + 1'b1;
           end
         end
         REPAIR_LOAD, REPAIR_CAPTURE: begin
