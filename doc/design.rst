@@ -113,7 +113,8 @@ registered once inside the node and once at the root in each direction, so every
 strobe on the same clock.
 
 ``tmb_node_ctrl`` executes commands strictly in order. ``tmb_node_decode`` holds every command check, in
-the order state, parameters, budget, and ``tmb_node_response`` builds each response into a small output
+the order state, parameters, budget. ``tmb_node_readout`` forms the words that status and scan reports
+return, from one-clock snapshots, and ``tmb_node_response`` builds each response into a small output
 queue that sends it gap-free, because the router would otherwise stall passing traffic. The microcode
 store is 16 element words in flops, shared by the four sequencers. A SCAN_READ answers from a copy of
 the scan report taken in its decode clock, as READ_STATUS answers from its snapshot, because an unload

@@ -382,7 +382,8 @@ Sign-off simulation
 
 These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
 team's simulator with every bound checker, passes the whole CI list of the small build
-(``make sim-checkers-ci``), and the large build's list passed once in the same way. The small build's
+(``make sim-checkers-ci``), and the large build's former CI list, since cut to the tests of what only
+the large build has, passed once in the same way. The small build's
 synthesized netlist passes ``smoke`` and ``diag_full_rate`` in the harness with the PDK's cell models
 and behavioural macro models (``make gate-small``). Started from X in four-state simulation with both
 resets held and released, the netlist leaves reset with every control output known and finishes boot.

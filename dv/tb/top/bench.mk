@@ -9,8 +9,8 @@ TOP_SUITE ?= dv/tests/cases/top_ci.txt
 TOP_LONG_SUITE ?= dv/tests/cases/top_long.txt
 TOP_KNOWN ?= dv/tests/cases/known_failing.txt
 # A test's wall-clock guard against a hang. The cycle watchdog decides a test's failure. The longest
-# large-build test on a coverage build has used 1,146 s of processor time and needed more than 1,800 s
-# of wall time on a machine loaded about twice over.
+# large-build test on a coverage build (repair_flow, now in the long list) has used 1,146 s of
+# processor time and needed more than 1,800 s of wall time on a machine loaded about twice over.
 TOP_TIMEOUT ?= 3600
 TOP_JOBS ?= $(shell nproc)
 TOP_SOURCES := $(abspath $(wildcard dv/harness/*.cpp) dv/ram/sram_model.cpp dv/ram/sram_registry.cpp \
