@@ -9,17 +9,17 @@ Sign-off not complete
 ---------------------
 
 - ``make pnr`` lays out the small build whole. Its second run, on the RTL before the latest changes to
-  the fuse port and the repair controller, met every layout target: every net routed, no router DRC
+  the fuse port, the repair controller, the injection and the node controller's split, met every
+  layout target: every net routed, no router DRC
   violation, setup +836.53 ps at ``WC`` and +1,371.58 ps at ``BC``, hold +25.46 ps at ``WC`` and
   +17.45 ps at ``BC``, and both equivalence jobs proved, so the routed netlist is equal to the RTL.
   Its steps (layout, report and the two equivalence jobs) ran through their own make rules in one
   build folder, and ``make pnr`` has not been run as one command. The first run missed setup at ``WC``
   by 91.36 ps, because the core port delays then counted from the ideal clock at the port and the hold
   repair padded the functional inputs by the clock's insertion delay. The constraints changed between
-  the two runs, as the timing notes describe. The change also draws the synthesized netlist anew: on
-  that RTL ``make synth`` meets in the large build (+16.5 ps) and misses in the small one by 77.4 ps
-  at 44 endpoints of the repair controller (``entry_index`` to ``chain_driver.image``), in place of
-  the misses listed below.
+  the two runs, as the timing notes describe. The change also drew the synthesized netlist anew, and
+  the repair controller's entry expansion, which then missed, now registers its words a clock ahead.
+  The layout has not been run on the current RTL.
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
   The routed block keeps 29.09 ps of input hold and 30.49 ps of output hold at ``BC``, so the chip's
@@ -58,18 +58,16 @@ Targets
   behind that capture, removes the stall only if every node has room to stage that load. The
   injection bench's ring model stages nothing and hangs with that rule (seeds 8, 10 and 12 of a trial
   run), so it was not adopted.
-- ``make synth-large`` misses 2,353 ps at the slow corner by 37.7 ps at 5 endpoints in the redundancy
-  intake, on the one-clock update of the summary from the intake's registered row, which fans out to
-  every row match of the table. ``make synth-small`` misses by 64.1 ps at 4 endpoints in the ring
-  router, from the command buffer's forward index to its count of forwarded packets. Neither unit
-  changed since runs in which they met (44.8 ps and 147.0 ps), and synthesis's layout estimate meets
-  the clock in both builds (9 ps and 49 ps). The intake's syndrome decode already runs in two stages
-  ahead of the update, and the update is one read-modify-write so that back-to-back fails on one row
-  or column need no forwarding. Replicating the row register or splitting the row match across the
-  second decode stage has not been tried. A slack within about 300 ps of zero is not settled by one
-  RTL state, and that holds in the large build for the ring router (22.9 ps), the repair controller
-  (44.7 ps), the framer (105.3 ps) and the egress (107.9 ps), and in the small build for the merge
-  table (61.2 ps) and the redundancy intake (77.4 ps).
+- ``make synth-large`` misses 2,353 ps at the slow corner by 25.2 ps at 20 endpoints in the
+  redundancy intake, on the one-clock update of the summary from the intake's registered row, which
+  fans out to every row match of the table, and by 9.9 ps at 37 endpoints in the egress, from a
+  port's CRC register to its response buffer. ``make synth-small`` meets (131.1 ps). Neither missing
+  unit changed since runs in which it met, and synthesis's layout estimate meets the clock in both
+  builds (8 ps and 63 ps). The intake's syndrome decode already runs in two stages ahead of the
+  update, and the update is one read-modify-write so that back-to-back fails on one row or column
+  need no forwarding. Replicating the row register or splitting the row match across the second
+  decode stage has not been tried. A slack within about 300 ps of zero is not settled by one RTL
+  state, as the timing notes list per unit.
 - The last ``.ci/run`` on a clean clone ran on 8 cores that synthesis of both builds, a gate-level run
   and long top-level tests shared with it. Its test stage took 3,730 s of wall time and 22,384 s of
   processor time, its proofs 2,162 s beside them, and the mutants, every row killed or proved, 1,982 s

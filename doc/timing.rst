@@ -108,8 +108,8 @@ An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``t
 - The synthesis tool also estimates the layout (wire lengths, the clock tree and the buffers that layout
   adds) and synthesizes against that. It gives one slack for the whole build.
 
-We sign off the RTL on the unit table, because the estimate leaves little margin (9 ps in the large
-build and 49 ps in the small one) and cannot show which unit is short.
+We sign off the RTL on the unit table, because the estimate leaves little margin (8 ps in the large
+build and 63 ps in the small one) and cannot show which unit is short.
 
 RAM macros
 ----------
@@ -159,10 +159,10 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from two runs of ``make synth-large`` and one of ``make synth-small`` on the
-current RTL, with three threads and the macro mapping in the RAM wrappers. The two large runs gave the
-same netlist and the same figures. Slacks are in ps, from the unit table. The redundancy analysis has no
-instance name of its own in the table, so its endpoints are counted as glue.
+The figures below come from one run of ``make synth-large`` and one of ``make synth-small`` on the
+current RTL, with two threads and the macro mapping in the RAM wrappers. Slacks are in ps, from the
+unit table. The redundancy analysis has no instance name of its own in the table, so its endpoints
+are counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -173,79 +173,79 @@ instance name of its own in the table, so its endpoints are counted as glue.
      - small slack
      - small failing / endpoints
    * - framer
-     - 105.3
+     - 30.6
      - 0 / 5,707
-     - 157.9
+     - 131.1
      - 0 / 5,707
    * - inject
-     - 295.6
-     - 0 / 264
-     - 783.7
-     - 0 / 264
+     - 372.7
+     - 0 / 266
+     - 543.7
+     - 0 / 266
    * - merge
-     - 330.0
+     - 536.2
      - 0 / 1,538
-     - 61.2
+     - 157.9
      - 0 / 1,536
    * - egress
-     - 107.9
-     - 0 / 8,512
-     - 117.8
+     - -9.9
+     - 37 / 8,512
+     - 253.3
      - 0 / 8,512
    * - root_ctrl
-     - 407.7
+     - 535.9
      - 0 / 816
-     - 602.2
+     - 725.0
      - 0 / 706
    * - power_sched
-     - 511.7
+     - 528.0
      - 0 / 2,782
-     - 863.2
+     - 915.1
      - 0 / 360
    * - repair_ctrl
-     - 44.7
-     - 0 / 4,229
-     - 210.1
-     - 0 / 2,089
+     - 147.6
+     - 0 / 4,294
+     - 240.2
+     - 0 / 2,154
    * - tap
-     - 2,057.0
+     - 2,064.0
      - 0 / 171
-     - 2,082.0
+     - 2,067.1
      - 0 / 171
    * - tap_bridge
-     - 899.2
+     - 997.9
      - 0 / 756
-     - 849.7
+     - 897.8
      - 0 / 756
    * - ring_router
-     - 22.9
+     - 194.3
      - 0 / 31,083
-     - -64.1
-     - 4 / 7,623
+     - 131.4
+     - 0 / 7,623
    * - node_ctrl
-     - 495.5
+     - 555.2
      - 0 / 53,087
-     - 663.0
+     - 533.4
      - 0 / 13,259
    * - fail_capture
-     - 239.3
+     - 383.4
      - 0 / 70,912
-     - 607.6
+     - 660.5
      - 0 / 11,452
    * - march_seq
-     - 235.2
+     - 289.6
      - 0 / 14,224
-     - 667.3
+     - 697.7
      - 0 / 3,524
    * - mem_wrap
-     - 524.9
+     - 608.6
      - 0 / 93,712
-     - 677.5
+     - 773.6
      - 0 / 37,744
    * - glue
-     - -37.7
-     - 5 / 62,351
-     - 77.4
+     - -25.2
+     - 20 / 62,350
+     - 293.2
      - 0 / 26,338
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
@@ -257,37 +257,33 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 1,415,603
-     - 495,132
+     - 1,414,694
+     - 496,629
    * - registers
-     - 317,194
-     - 119,091
+     - 317,260
+     - 119,158
    * - macros
      - 208
      - 8
    * - area (um²)
-     - 649,949
-     - 97,342
-   * - of which macros (um²)
-     - 449,474
-     - 26,831
+     - 649,926
+     - 97,472
    * - worst slack, unit table (ps)
-     - -37.7
-     - -64.1
+     - -25.2
+     - 131.1
    * - total negative slack, unit table (ps)
-     - -112.5
-     - -183.9
+     - -571.2
+     - 0.0
    * - worst slack, layout estimate (ps)
-     - 9
-     - 49
+     - 8
+     - 63
 
-Both builds miss setup in the unit table, each in one place. The large build misses by 37.7 ps at 5
-endpoints in the redundancy intake, on the one-clock update of the summary from the registered row of
-the intake's second stage (``stage_row``, which fans out to every row match of the table). The small
-build misses by 64.1 ps at 4 endpoints in the ring router, from the command buffer's forward index to
-its count of forwarded packets (depth 30). Neither unit changed since the runs in which they had 44.8 ps
-and 147.0 ps. Synthesis's layout estimate meets the clock in both builds. The worst path of each unit is
-listed below for the large build.
+The small build meets the clock in the unit table. The large build misses by 25.2 ps at 20 endpoints
+in the redundancy intake, on the one-clock update of the summary from the registered row of the
+intake's second stage (``stage_row``, which fans out to every row match of the table), and by 9.9 ps
+at 37 endpoints in the egress, from a port's CRC register to its response buffer. Neither unit
+changed since runs in which they met. Synthesis's layout estimate meets the clock in both builds. The
+worst path of each unit is listed below for the large build.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -298,82 +294,82 @@ listed below for the large build.
      - start
      - end
    * - framer
-     - 105.3
-     - 13
-     - ``parallel_framer.staged[1]``
-     - ``parallel_framer.crc[5]``
+     - 30.6
+     - 15
+     - ``parallel_framer.staged[6]``
+     - ``parallel_framer.crc[21]``
    * - inject
-     - 295.6
-     - 22
-     - ``inject.a_flit[12]``
-     - ``inject.lock_port``
+     - 372.7
+     - 21
+     - ``inject.a_flit[13]``
+     - ``inject.last_port``
    * - merge
-     - 330.0
-     - 18
+     - 536.2
+     - 16
      - ``egress.state[0][0]``
      - ``merge.out_flit[26]``
    * - egress
-     - 107.9
+     - -9.9
      - 16
-     - ``egress.g_port[1].crc[0]``
-     - ``egress.g_port[1].buffer.storage[38][19]``
+     - ``egress.g_port[1].crc[4]``
+     - ``egress.g_port[1].buffer.storage[115][19]``
    * - root_ctrl
-     - 407.7
-     - 18
+     - 535.9
+     - 17
      - ``egress.state[0][0]``
-     - ``root_ctrl.out_flit[3]``
+     - ``root_ctrl.out_flit[30]``
    * - power_sched
-     - 511.7
-     - 12
+     - 528.0
+     - 11
      - ``root_ctrl.rank_write``
-     - ``power_sched.g_beats[2].g_pair[13].lower_first``
+     - ``power_sched.g_beats[3].g_pair[63].lower_first``
    * - repair_ctrl
-     - 44.7
+     - 147.6
      - 24
      - ``repair_ctrl.word_index[1]``
-     - ``repair_ctrl.word_index[5]``
+     - ``repair_ctrl.state[2]``
    * - tap
-     - 2,057.0
+     - 2,064.0
      - 4
-     - ``tap_bridge.outbound_fifo.storage[5][4]``
-     - ``tap.dr_shift[6]``
+     - ``tap_bridge.outbound_fifo.storage[2][29]``
+     - ``tap.dr_shift[31]``
    * - tap_bridge
-     - 899.2
+     - 997.9
      - 13
      - ``core_reset.chain[1]``
-     - ``tap_bridge.outbound_fifo.storage[0][1]``
+     - ``tap_bridge.outbound_fifo.storage[0][0]``
    * - ring_router
-     - 22.9
+     - 194.3
      - 25
      - ``g_node[9].node.router.cmd_buffer.forward_index[4]``
      - ``g_node[9].node.router.cmd_buffer.forward_lead[5]``
    * - node_ctrl
-     - 495.5
+     - 555.2
      - 12
-     - ``g_node[11].node.ctrl.request_opcode[4]``
-     - ``g_node[11].node.ctrl.elements[260]``
+     - ``core_reset.chain[1]``
+     - ``g_node[5].node.ctrl.elements[320]``
    * - fail_capture
-     - 239.3
+     - 383.4
      - 14
-     - ``g_node[15].node.g_slice[1].wrapper.compare.cmp.main_fail``
-     - ``g_node[15].node.fail_capture.g_slot[1].slot.feedback.free_slots[3]``
+     - ``g_node[15].node.g_slice[0].wrapper.compare.cmp.main_fail``
+     - ``g_node[15].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
    * - march_seq
-     - 235.2
-     - 19
-     - ``g_node[10].node.g_slice[1].sequencer.op_index[0]``
-     - ``g_node[10].node.g_slice[1].sequencer.next_word[12]``
+     - 289.6
+     - 20
+     - ``g_node[15].node.g_slice[0].sequencer.op_index[0]``
+     - ``g_node[15].node.g_slice[0].sequencer.next_word[3]``
    * - mem_wrap
-     - 524.9
+     - 608.6
      - 12
-     - ``g_node[2].node.g_slice[1].wrapper.request_valid``
-     - ``g_node[2].node.g_slice[1].wrapper.g_two_port.spare_ram.g_flops.memory[1][46]``
+     - ``g_node[4].node.g_slice[0].wrapper.request_valid``
+     - ``g_node[4].node.g_slice[0].wrapper.g_two_port.spare_ram.g_flops.memory[0][3]``
    * - glue
-     - -37.7
-     - 23
-     - ``g_node[12].node.g_ra[2].intake.stage_row[0]``
-     - ``g_node[12].node.g_ra[2].intake.summary[163]``
+     - -25.2
+     - 21
+     - ``g_node[15].node.g_ra[2].intake.stage_row[0]``
+     - ``g_node[15].node.g_ra[2].intake.summary[146]``
 
-Seven paths missed the clock in earlier runs and were fixed in the RTL.
+Eight paths missed the clock in earlier runs and were fixed in the RTL.
 
 - The redundancy intake of the 144-bit array decoded its 146-bit syndrome in one clock (-201.2 ps) and
   now takes two, ahead of the one-clock update of the summary.
@@ -390,6 +386,10 @@ Seven paths missed the clock in earlier runs and were fixed in the RTL.
   through the spare-row CAM in one clock (-43.2 ps at 316 endpoints, depth 10). On latency-2 arrays
   the spare-row RAM now runs a clock behind the main RAM from registered CAM decisions, and its read
   data takes the place of the output register, so the read latency is unchanged.
+- The repair controller read a fuse entry's two words through the signature mux into the write
+  decode of the chain image in one clock (-141.6 ps at 691 endpoints in the large build, after a
+  change of the port constraints redrew the netlist). The words are now registered a clock before
+  the write.
 - The TAP framer's CRC took the word from the inbound FIFO's read pointer in the same clock (-29.1 ps,
   and -83.9 ps in a later run from the parallel framer's header register). The CRC now runs on the
   staged word a clock behind the input, and the CRC word is folded in as it arrives, so the framer
@@ -398,12 +398,15 @@ Seven paths missed the clock in earlier runs and were fixed in the RTL.
 A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
 unbuffered, or through adders and XOR trees that one run maps into slow chains. A slack within about
-300 ps of zero is therefore not settled by one RTL state. In the large build this holds for the ring
-router (22.9 ps), the repair controller (44.7 ps), the framer (105.3 ps) and the egress (107.9 ps), and
-in the small build for the merge table's output register (61.2 ps) and the redundancy intake (77.4 ps).
+300 ps of zero is therefore not settled by one RTL state. The change of the port constraints between
+the two layout runs redrew the netlist in the same way. In the large build this holds for the framer
+(30.6 ps), the repair controller (147.6 ps), the ring router (194.3 ps) and the march sequencer
+(289.6 ps) beside the two misses, and in the small build for the framer (131.1 ps), the ring router
+(131.4 ps), the merge table (157.9 ps), the repair controller (240.2 ps), the egress (253.3 ps) and
+the redundancy intake (293.2 ps).
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,291 nets
-over the library's slew limit and 245 over its capacitance limit in the large build (2,885 and 74 in
+Depth counts the cells after the launching register. The netlist before layout also has 8,233 nets
+over the library's slew limit and 247 over its capacitance limit in the large build (2,911 and 42 in
 the small build), all of them left to layout's buffering.
 
 Not yet run
