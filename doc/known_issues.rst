@@ -68,25 +68,17 @@ Targets
   need no forwarding. Replicating the row register or splitting the row match across the second
   decode stage has not been tried. A slack within about 300 ps of zero is not settled by one RTL
   state, as the timing notes list per unit.
-- The last ``.ci/run`` on a clean clone ran on 8 cores that synthesis of both builds, a gate-level run
-  and long top-level tests shared with it. Its test stage took 3,730 s of wall time and 22,384 s of
-  processor time, its proofs 2,162 s beside them, and the mutants, every row killed or proved, 1,982 s
-  and 8,212 s after them, against the aim of half an hour for the whole run. In that run ``repair_flow`` on the large coverage build used 1,146 s of processor time and
-  reached the harness's wall-clock guard of 1,800 s, which is now 3,600 s, ``random_traffic`` failed
-  (listed below), and the coverage report missed four cover points that are now listed as known
-  misses. The run has not been repeated on a quiet machine.
-- Since that run the large build's CI list holds 14 tests, eight second seeds of the small build
-  moved to the long list, the large build's coverage moved to ``make coverage-long``, the frame-lock
-  check in CI runs on 5,000 packets per port, and the router, root, repair and scan benches compile
-  without optimization. From that run's per-test times, and from the top-level models and the
-  changed benches built and run again on 2 shared cores, the test stage now comes to about 10,700 s
-  of processor time (top-level models 2,370 s, the large build's list 1,741 s, the small build's
-  list 3,090 s, unit benches about 3,500 s). With the proofs (1,313 s) and the mutants (8,212 s in
-  that run, less what the cheaper bench builds save, which has not been measured) the whole run is
-  still near 20,000 s against an aim of 10,000 s. On 2 cores, where the stages run in turn, that is
-  about 170 minutes, over the 120 minutes that CI allows. The mutant rows, each of which rebuilds a
-  bench or the small top-level model and runs a whole unit target, are the largest part left. No
-  whole ``.ci/run`` of the current lists has run.
+- One ``.ci/run`` of the current lists on a clean clone, on 8 cores, took 162 s for lint, 1,375 s of
+  wall time and 9,136 s of processor time for the test stage (5,287 checks passed), 1,296 s for the
+  proofs beside it, and 1,274 s of wall time and about 4,670 s of processor time for the mutants
+  after it, about 45 minutes in all against the aim of half an hour. Synthesis of both builds shared
+  the machine with the mutants. Its coverage report failed on one exclusion whose lines had moved,
+  which is now fixed, and the report passes on that run's data. Its mutant stage first ran out of
+  disk on the shared machine and was run again on its own. The whole run's processor time of about
+  14,900 s comes to over 120 minutes on 2 cores, where the stages run in turn, so CI does not fit a
+  machine of 2 cores. The mutant rows, each of which rebuilds a bench or the small top-level model
+  and runs a whole unit target, and the unit benches of the TAP and the array slice are the largest
+  parts left.
 - The whole long list (``make test-top-long``) has not run on the current RTL. ``scan_efficiency``
   and ``scan_efficiency_status_reads`` ran on the final framer, and the new tests of the list ran on
   the small build, the large build in part. ``random_traffic`` on the large build has not finished a
