@@ -536,7 +536,7 @@ Limits
   order or repeated. Before the table dropped stray parts, this let a repeated part of an answered
   multicast reach the next multicast in the same entry at depth 19 (see Deep and undecided proofs).
   Progress (the answer leaves within a bound) is not proved, and the answer's contents are proved to
-  depth 18 in the long list, and to depth 20 once by hand.
+  depth 18 in the long list, and every step up to 19 once by hand.
 - The fail slot proof has diagnosis mode on and stop on fail off, no breakpoints, and a clear only
   with no read in flight. Only the dropped counter is checked of the counters. An out-of-range
   select in the record word mux is replaced by free values, which can only add behaviour. The other

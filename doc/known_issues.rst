@@ -227,3 +227,9 @@ Weaknesses found by reading or by probes
 - Ranks from SET_RANKS are written word by word as the payload reaches the root, so a grant made
   while the payload arrives can follow a mix of old and new ranks. Only the order of grants is
   affected, never the budget.
+- The house-style pass left some bare numbers and one-line groups: the modports of seven interfaces
+  stand on one line each because the formatter joins them, the scan unit and the fuse port compare
+  their clock phase with literals 0 to 3, ``element_count`` and the fail control interface's record,
+  word and count fields have widths without a package name, the node controller counts its header
+  words and selects some fields with literals, and the root and injection testbenches are not in the
+  formatter's layout.

@@ -152,8 +152,8 @@ keeps its first seed in CI.
      - what it does
    * - ``smoke``
      - one packet of each kind on the parallel port, every response checked against the model
-   * - ``tap_openocd``
-     - OpenOCD scans IDCODE and BYPASS and exchanges packets through PACKET
+   * - ``openocd_idcode``, ``openocd_packet``
+     - OpenOCD scans IDCODE and BYPASS, and exchanges packets through PACKET
    * - ``packet_errors``
      - every kind of bad packet on both ports. Each has no effect except its counter and one error
        response
