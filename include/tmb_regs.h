@@ -52,6 +52,7 @@ static inline uint32_t tmb_command(uint32_t opcode, uint32_t length, uint32_t se
 /* Node response flag word and merged response word 0 */
 #define TMB_FLAGS_ACTED_MASK 0xFu
 #define TMB_FLAGS_REFUSED_SHIFT 4
+#define TMB_FLAGS_REFUSED_MASK 0xFu
 #define TMB_MERGED_RESPONDERS_MASK 0xFFFFu
 #define TMB_MERGED_ERRORS_SHIFT 16
 #define TMB_MERGED_WORDS 3u
@@ -163,6 +164,7 @@ static inline uint32_t tmb_march_element(uint32_t order, uint32_t op_count, cons
 #define TMB_START_RAW_VIEW (1u << 1)
 #define TMB_START_STOP_ON_FAIL (1u << 2)
 #define TMB_START_BACKGROUND_SHIFT 3
+#define TMB_START_BACKGROUND_MASK 0x7u
 
 enum tmb_background {
   TMB_BG_SOLID = 0,
@@ -177,7 +179,11 @@ enum tmb_background {
 #define TMB_BP_VECTOR_FORM (1u << 4)
 #define TMB_BP_DATA_COMPARE (1u << 5)
 #define TMB_BP_SLOT_SHIFT 6
-#define TMB_BP_ELEMENT_SHIFT 16 /* vector form, word 1 */
+#define TMB_BP_SLOT_MASK 0x3u
+#define TMB_BP_ROW_MASK 0xFFFu /* row form, words 1 and 2 */
+#define TMB_BP_VREG_MASK 0x1Fu /* vector form, word 1 */
+#define TMB_BP_ELEMENT_SHIFT 16
+#define TMB_BP_ELEMENT_MASK 0x3Fu
 #define TMB_BP_WORDS_ROW 3u
 #define TMB_BP_WORDS_DATA 13u
 #define TMB_CLEAR_BP_MASK 0x3u
@@ -193,22 +199,36 @@ enum tmb_background {
 #define TMB_SLOT_RAW_VIEW (1u << 5)
 #define TMB_SLOT_STOP_ON_FAIL (1u << 6)
 #define TMB_SLOT_STOP_CAUSE_SHIFT 8
+#define TMB_SLOT_STOP_CAUSE_MASK 7u
 #define TMB_SLOT_OCCUPANCY_SHIFT 12
+#define TMB_SLOT_OCCUPANCY_MASK 0xFu
 #define TMB_SLOT_STOP_ELEMENT_SHIFT 16
+#define TMB_SLOT_STOP_ELEMENT_MASK 0xFu
 #define TMB_SLOT_STOP_OP_SHIFT 20
+#define TMB_SLOT_STOP_OP_MASK 7u
 #define TMB_SLOT_STOP_ROW_MASK 0xFFFu /* word 2 + 5s */
 #define TMB_SLOT_DROPPED_SHIFT 16 /* word 2 + 5s */
+#define TMB_SLOT_FAIL_READS_MASK 0xFFFFu /* word 3 + 5s */
+#define TMB_SLOT_FAIL_ROWS_SHIFT 16 /* word 3 + 5s */
+#define TMB_SLOT_FAIL_COLUMNS_MASK 0xFFFFu /* word 4 + 5s */
+#define TMB_SLOT_COUNTER_MASK 0xFFFFu
 
 /* FAIL RECORDS */
 #define TMB_FAIL_FIFO_DEPTH 8u
 #define TMB_RECORD_WORDS 7u
 #define TMB_RECORD_SLOT_SHIFT 30
+#define TMB_RECORD_SLOT_MASK 3u
 #define TMB_RECORD_ELEMENT_SHIFT 26
+#define TMB_RECORD_ELEMENT_MASK 0xFu
 #define TMB_RECORD_OP_SHIFT 23
+#define TMB_RECORD_OP_MASK 7u
 #define TMB_RECORD_SPARE (1u << 22)
 #define TMB_RECORD_REGISTER_FILE (1u << 21)
 #define TMB_RECORD_ROW_MASK 0xFFFu
-#define TMB_RECORD_VREG_SHIFT 8
+#define TMB_RECORD_VREG_SHIFT 8 /* word 1 */
+#define TMB_RECORD_VREG_MASK 0xFFu
+#define TMB_RECORD_VECTOR_ELEMENT_MASK 0xFFu
+#define TMB_RECORD_SYNDROME_WORD 2u
 
 /* READ_FAIL payload and response word 0 */
 #define TMB_FAIL_ACK_MASK 0xFu
@@ -216,6 +236,7 @@ enum tmb_background {
 #define TMB_FAIL_MAX_MASK 0xFu /* 0 asks for 8 */
 #define TMB_FAIL_COUNT_MASK 0xFu
 #define TMB_FAIL_LEFT_SHIFT 4
+#define TMB_FAIL_LEFT_MASK 0xFu
 #define TMB_FAIL_DROPPED_SHIFT 8
 #define TMB_FAIL_DROPPED_MASK 0xFFFFu
 
@@ -235,6 +256,7 @@ enum tmb_ra_result { TMB_RA_NOT_RUN = 0, TMB_RA_NO_FAILS = 1, TMB_RA_REPAIRED = 
 #define TMB_RA_RESULT_MASK 3u
 #define TMB_RA_ROWS_SHIFT 4
 #define TMB_RA_COLUMNS_SHIFT 8
+#define TMB_RA_SPARES_MASK 3u
 
 /* SCAN_CONFIG word 0 and SCAN_READ */
 #define TMB_SCAN_LENGTH_MASK 0xFFFFu
@@ -245,6 +267,12 @@ enum tmb_ra_result { TMB_RA_NOT_RUN = 0, TMB_RA_NO_FAILS = 1, TMB_RA_REPAIRED = 
 #define TMB_SCAN_COMPARE_MASK_MASK 0xFFu /* word 1 */
 #define TMB_SCAN_COMPARE_FAILED (1u << 31)
 #define TMB_SCAN_COUNT_MASK 0xFFFFu
+
+/* POWER */
+#define TMB_BUDGET_MASK 0xFFFFu /* SET_BUDGET word 0 */
+#define TMB_RANK_BITS 8u /* SET_RANKS, array 4i+j in bits 8j+7:8j of word i */
+#define TMB_RANK_MASK 0xFFu
+#define TMB_RANKS_PER_WORD 4u
 
 /* IDLE LIMIT (SET_IDLE word) */
 #define TMB_IDLE_LIMIT_MASK 0xFFFFFu
@@ -275,6 +303,7 @@ enum tmb_counter {
 #define TMB_ROOT_ARRAYS_SHIFT 8
 #define TMB_ROOT_CHAINS_SHIFT 16
 #define TMB_ROOT_MERGE_ENTRIES_MASK 0xFu /* word 3 */
+#define TMB_MERGE_TABLE_ENTRIES 8u
 
 /* FUSES */
 #define TMB_FUSE_SIGNATURE_MAGIC 0xA5u
@@ -284,14 +313,18 @@ enum tmb_counter {
 #define TMB_FUSE_MAGIC_SHIFT 24
 #define TMB_FUSE_ENTRY_ARRAY_SHIFT 26
 #define TMB_FUSE_ENTRY_ROW1_SHIFT 13
-#define TMB_FUSE_ENTRY_COL1_SHIFT 9
+#define TMB_FUSE_ENTRY_ROW_BITS 13u /* valid and 12-bit row */
+#define TMB_FUSE_ENTRY_COL1_SHIFT 9 /* second entry word */
+#define TMB_FUSE_ENTRY_COL_BITS 9u /* valid and 8-bit column */
 #define TMB_FUSE_COUNT_MASK 0xFFu
 #define TMB_FUSE_MAX_ENTRIES 15u
 #define TMB_FUSE_WORDS 64u
 #define TMB_FUSE_ADDRESS_MASK 0x3Fu
 #define TMB_FUSE_CHECK_MASK 0x7Fu /* FUSE_READ word 1 */
-#define TMB_FUSE_CORRECTED_SHIFT 8 /* FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT word 0 */
+#define TMB_FUSE_SIGNATURE_WORDS_MASK 0xFFu /* FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT word 0 */
+#define TMB_FUSE_CORRECTED_SHIFT 8
 #define TMB_FUSE_COPY_B_SHIFT 16
+#define TMB_FUSE_RESULT_MASK 0xFFu
 
 /* TAP */
 #define TMB_IR_BITS 4u
