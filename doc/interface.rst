@@ -122,9 +122,9 @@ to 50 MHz, asynchronous to ``clk``.
      - TAP controller, IR (to IDCODE), the TCK sides of the crossing
      - The TAP port's framer drops a partial packet (counted in ``reset_drops``), returns to hunt and
        expects sequence 0 with no previous packet. Accepted TAP packets that have not started to
-       leave the framer are dropped too, and stay counted in ``accepted``. The clk sides of both TAP FIFOs are flushed. The
-       TAP port's epoch advances, so responses queued or in flight for the TAP are dropped. Running
-       tests, the parallel port and every other state are untouched.
+       leave the framer are dropped too, and stay counted in ``accepted``. The clk sides of both TAP
+       FIFOs are flushed. The TAP port's epoch advances, so responses queued or in flight for the TAP
+       are dropped. Running tests, the parallel port and every other state are untouched.
    * - ``rst_n`` low
      - everything on ``clk``, then boot
      - The TCK sides of both TAP FIFOs are flushed through a handshake. PACKET reports not ready until
@@ -154,6 +154,21 @@ The TAP reset (``trst_n`` or Test-Logic-Reset) does not act on the parallel port
 fuse or status pins. It acts only on the TAP, the TAP port's framer and the TAP's responses, as the
 table above gives.
 
+The block has no other reset input. FUSE_BOOT reruns boot but is not a reset, and leaves the ports,
+framers, counters, nodes and arrays as they are.
+
+The first accesses after each reset are these:
+
+- After ``rst_n`` is released, the parallel port takes a word in the first clock in which
+  ``boot_done`` is high, and PACKET captures in_ready as 1 only as the capture rules below allow.
+- After a TAP reset IDCODE is selected, and the next PACKET word that is written meets the TAP port's
+  framer in hunt, with sequence 0 expected. A PACKET scan made before the crossing has been cleared
+  captures in_ready as 0 and writes nothing, so the host sends that word again. The parallel port
+  takes words in the clocks of a TAP reset as in any other.
+
+The clearing of the TAP FIFOs after a core reset completes only while TCK runs. Until it does, PACKET
+stays not ready, and the parallel port works as usual.
+
 After a core reset and boot the block is in this state:
 
 - every array is IDLE with an empty fail FIFO, zero counters, no stop cause or stop point and a
@@ -170,7 +185,9 @@ After a core reset and boot the block is in this state:
 Top-level ports
 ---------------
 
-``A`` is the number of arrays and ``N`` the number of nodes of the build.
+``A`` is the number of arrays and ``N`` the number of nodes of the build. Array ``a`` uses element
+``a`` of every per-array port, and node ``n`` element ``n`` of every per-node port. The reset column
+gives what a port does while the core is in reset, from the clock edge that Clocks and resets gives.
 
 .. list-table:: Ports of ``tmb_top``
    :header-rows: 1
@@ -178,72 +195,141 @@ Top-level ports
    * - port
      - dir
      - width
+     - clock
+     - in core reset
      - meaning
-   * - ``clk``, ``rst_n``
+   * - ``clk``
      - in
      - 1
-     - core clock, core reset (active low)
-   * - ``tck``, ``trst_n``, ``tms``, ``tdi``
+     -
+     -
+     - core clock
+   * - ``rst_n``
      - in
      - 1
-     - IEEE 1149.1 TAP
+     - asynchronous
+     -
+     - core reset, active low, synchronized inside the block
+   * - ``tck``
+     - in
+     - 1
+     -
+     -
+     - TAP clock
+   * - ``trst_n``
+     - in
+     - 1
+     - asynchronous
+     -
+     - TAP reset, active low, acts at once
+   * - ``tms``, ``tdi``
+     - in
+     - 1
+     - ``tck`` rising
+     - used
+     - IEEE 1149.1 TAP inputs
    * - ``tdo``, ``tdo_enable``
      - out
      - 1
-     - TAP output, changing on the falling edge of TCK, enabled in Shift-IR and Shift-DR
-   * - ``port_in_valid``, ``port_in_data``, ``port_in_ready``
-     - in, in, out
-     - 1, 32, 1
-     - parallel test port input on ``clk``; a word moves when valid and ready are high
-   * - ``port_out_valid``, ``port_out_data``, ``port_out_ready``
-     - out, out, in
-     - 1, 32, 1
-     - parallel test port output on ``clk``; valid and data are held until ready
+     - ``tck`` falling
+     - unaffected
+     - TAP output registers, both low while ``trst_n`` is low. ``tdo_enable`` is high in Shift-IR and
+       Shift-DR
+   * - ``port_in_valid``, ``port_in_data``
+     - in
+     - 1, 32
+     - ``clk``
+     - ignored
+     - parallel test port input. A word moves in a clock in which valid and ready are high
+   * - ``port_in_ready``
+     - out
+     - 1
+     - ``clk``
+     - 0 until boot is done
+     - does not depend on ``port_in_valid`` in the same clock
+   * - ``port_out_valid``, ``port_out_data``
+     - out
+     - 1, 32
+     - ``clk``
+     - valid 0
+     - parallel test port output registers. Valid and data are held until a clock in which ready is
+       high
+   * - ``port_out_ready``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - the host takes the output word
    * - ``func_read``, ``func_read_addr``
      - in
      - A, A x 12
-     - functional read of array a
+     - ``clk``
+     - used
+     - functional read of array a, taken by the RAM in the clock in which it is presented
    * - ``func_read_data``
      - out
      - A x 144
-     - functional read data, after the array's read latency
+     - ``clk``
+     - read data
+     - functional read data, in the L-th clock after the read is presented, where L is the array's
+       read latency. It comes from the RAM's output through the column steering with no register
    * - ``func_write``, ``func_write_addr``, ``func_write_data``
      - in
      - A, A x 12, A x 144
-     - functional write of array a
+     - ``clk``
+     - used
+     - functional write of array a, taken by the RAM in the clock in which it is presented
    * - ``test_active``
      - out
      - A
-     - array a is taken by a test and ignores functional requests
+     - ``clk``
+     - 0
+     - register, high while array a is taken by a test and ignores functional requests
    * - ``scan_clk``, ``scan_enable``
      - out
      - N
-     - scan clock and scan enable of node n
+     - ``clk``
+     - 0
+     - registers, scan clock and scan enable of node n
    * - ``scan_in``
      - out
      - N x 8
-     - data to the inputs of the node's 8 chains
+     - ``clk``
+     - 0
+     - registers, data to the inputs of the node's 8 chains
    * - ``scan_out``
      - in
      - N x 8
-     - data from the outputs of the node's 8 chains
+     - ``clk``
+     - ignored
+     - data from the outputs of the node's 8 chains, sampled at the rising edge of ``clk`` after which
+       ``scan_clk`` rises
    * - ``fuse_clk``, ``fuse_select``, ``fuse_data_out``
      - out
      - 1
-     - fuse macro serial interface
+     - ``clk``
+     - 0
+     - registers, fuse macro serial interface
    * - ``fuse_data_in``, ``fuse_busy``
      - in
      - 1
-     - fuse macro serial data and busy
+     - ``clk``
+     - ignored
+     - fuse macro serial data and busy, sampled with no synchronizer at the rising edge of ``clk`` at
+       which ``fuse_clk`` falls
    * - ``boot_done``, ``boot_error``
      - out
      - 1
-     - boot has finished, and whether it failed
+     - ``clk``
+     - 0
+     - registers, boot has finished, and whether it failed
    * - ``irq_done``, ``irq_fail``
      - out
      - 1
-     - level: some array is done, and some array has had a failing read since its last START or
-       CLEAR_STATUS
+     - ``clk``
+     - 0
+     - registers, levels two clocks behind the arrays: some array is DONE, and some array has had a
+       failing read since its last START or CLEAR_STATUS
 
 Functional accesses use the array's repaired view (below), so a repaired array behaves as a good one.
 Each array contains a main RAM of depth x (W+2) bits and a spare-row RAM of 2 x (W+2) bits, where W is
@@ -798,8 +884,9 @@ The payload limit that the header check applies is the largest count in the tabl
 CONFIG_ALG, 13 for SET_BP, and 16 for SET_RANKS in both builds). At its target, a payload whose length
 differs from the one the command needs (START 2, SET_BP 13 with data compare and 3 without, CLEAR_BP 1,
 READ_FAIL 1, WRITE_REPAIR 2, CONFIG_ALG n + 1, SCAN_CONFIG 2, SET_IDLE 2, SET_BUDGET 1), a reserved bit
-that is set, an operation kind of 3 or a background code above 4 is PARAM_ERROR. A node checks the
-state first, then the parameters, then the budget, and answers with the first failure.
+that is set, an operation kind of 3, a background code above 4 or a capture pulse count of zero is
+PARAM_ERROR. A node checks the state first, then the parameters, then the budget, and answers with the
+first failure.
 
 The response lengths in the table are those of a unicast command. A multicast command (broadcast 1)
 gets the merged response described under Injection, fences and multicast, even when its mask names one
@@ -948,10 +1035,10 @@ own RAM and receive exactly the operations of main rows 0 and 1, in the same cyc
 takes N operation cycles in both views. In the repaired view rows are logical and pass through the
 spare-row CAM and the column steering, exactly as functional accesses do.
 
-Modes. In diagnosis mode a read issues only when its array's fail FIFO has a slot reserved for it (two
-on raw-view rows 0 and 1), so no fail is ever dropped. A lack of slots stalls issue and is not a stop. In
-production mode nothing throttles issue, and records beyond the FIFO's room are counted in ``dropped``
-and discarded.
+Modes. Each array's fail FIFO holds 8 records. In diagnosis mode a read issues only when its array's
+fail FIFO has a slot reserved for it (two on raw-view rows 0 and 1), so no fail is ever dropped. A lack
+of slots stalls issue and is not a stop. In production mode nothing throttles issue, and records beyond
+the FIFO's room are counted in ``dropped`` and discarded.
 
 STOP, RESUME and CLEAR_STATUS
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1031,9 +1118,12 @@ the hitting operation. With data compare, the hit is decided at compare and stop
 In the vector form, element e of vector register v lives in lane e mod K, bank v mod 2 and row
 (v div 2) x E_L + (e div K), with one element per row, where E_L is the number of elements of one
 register held per lane (4 in both builds). A node arms the breakpoint only when the lane is its own,
-on the slot that holds that bank, with all row bits compared. Other nodes answer OK with zero flags.
-The vector form is normally sent as a multicast. A row at or beyond the slot's depth, or an element at
-or beyond the number of elements of a register, is PARAM_ERROR.
+on the slot that holds that bank, with all row bits compared. Other nodes answer OK with zero flags
+and keep the breakpoint they had at that index. The slot field is ignored in the vector form. The
+vector form is normally sent as a multicast. A row at or beyond the slot's depth, or an element at or
+beyond the number of elements of a register, is PARAM_ERROR.
+The data compare takes the logical read data in the repaired view and the main row's data columns 0
+to W-1 in the raw view. Read data is zero above the width, so a mask bit set there compares with zero.
 Setting a breakpoint while its array runs takes effect at once. A breakpoint on a logical row that a
 spare row replaces still fires, because breakpoints use the logical row.
 
@@ -1458,7 +1548,9 @@ the CRC-32 of the bits returning from the chain and compares it with the CRC of 
 on a match pulses update, which copies every segment into its active register. Then a capture pass copies
 every active register back into the chain, shifts it out and compares its CRC with the CRC sent. Only on a
 match does the load count as done. Otherwise the root loads once more, and reports CHAIN_ERROR (or
-``boot_error`` at boot) if the second attempt also fails. The chain CRC is the reflected CRC-32 of the
+``boot_error`` at boot) if the second attempt also fails. An update made by the first attempt stands,
+so after a failed load the repair registers hold either all their earlier values or all the values
+sent. The chain CRC is the reflected CRC-32 of the
 bit stream, one bit per clock, from all ones, inverted at the end.
 
 The fuse signature lists only repaired arrays. Word 0 holds 0xA5 in bits 31:24 and the entry count in
@@ -1562,11 +1654,12 @@ reset instruction.
    * - 1111
      - BYPASS
      - 1-bit bypass
-   * - other codes, 0000 included
+   * - other codes, 0000 (EXTEST) included
      - BYPASS
      - 1-bit bypass; this block has no boundary register
 
 The PACKET register exchanges one word each way per scan. Bits are shifted least significant first.
+The crossing holds an inbound and an outbound FIFO of 8 words each.
 
 .. list-table:: PACKET register
    :header-rows: 1
@@ -1588,7 +1681,8 @@ At Update-DR the word shifted in is written into the reserved slot when in_ready
 in_valid is 1. Otherwise the reservation is released and the word is discarded. The captured response
 word is removed from the outbound FIFO at Update-DR when out_valid was captured as 1. So the host learns
 the fate of each word in the scan that carries it, and a host that shifts fewer than 34 bits loses the
-captured response word. A scan that shifts fewer than 34 bits writes nothing. A scan that ends in
+captured response word. A scan that shifts fewer than 34 bits writes nothing, and a longer one writes
+the last 34 bits shifted in. A scan that ends in
 Test-Logic-Reset writes and removes nothing. A core reset that begins between Capture-DR and Update-DR,
 or after the twelfth rising edge of TCK before Capture-DR, loses the word even when in_ready was captured
 as 1, because the capture may not have seen it yet (see the capture rules below). A host fetches
@@ -1665,6 +1759,13 @@ Where requests meet
    * - packets of both ports
      - each port's packets execute in its own order. The order between ports is free except across a
        root command, which is a fence for both
+   * - responses on one port
+     - each response leaves whole, in the order in which responses are completed. A framer's error
+       response can therefore leave ahead of the response to a packet accepted before it, and the
+       host matches responses by opcode and sequence number
+   * - root commands of both ports
+     - the root executes them one at a time in the order the injection takes them, which is free
+       between ports. A later SET_IDLE, SET_BUDGET or SET_RANKS replaces what an earlier one wrote
    * - two commands to one array
      - executed in the order the node receives them. From one port that is the port's order. From
        two ports it is free
@@ -1687,6 +1788,12 @@ Where requests meet
        executed (READ_COUNTERS)
    * - READ_FAIL and records being appended
      - the read returns records present when it executes. Later records stay for the next read
+   * - READ_FAIL of one array from both ports
+     - executed in the order the node receives them, which is free. Both acknowledge records of the
+       one FIFO, so a host reads an array's fails through one port only
+   * - RUN_RA and the last fails of a run
+     - RUN_RA is accepted only at DONE, and the analysis covers every fail of the run, also those
+       still on their way to it when the array entered DONE
    * - a breakpoint and a fail on the same operation
      - both are recorded as causes, the fail first. The fail record is written, and the stop cause is
        fail when stop on fail is set, otherwise the breakpoint
@@ -1700,6 +1807,10 @@ Where requests meet
    * - SET_BUDGET and a waiting START
      - ordered by the fence. A budget below a started array's weight is refused. A START that follows
        a SET_BUDGET is checked against the new budget
+   * - SET_BUDGET and grants or releases in progress
+     - the new budget is decided in a clock in which every release has been applied and no grant is
+       made. Every earlier grant counts in the weight in use that it checks, and every later pick
+       uses the new budget
    * - scan data and SCAN_CAPTURE
      - a scan packet injected before the capture is shifted before its strobe, and one injected after
        it waits for the strobe (see Capture)
@@ -1721,6 +1832,12 @@ Where requests meet
      - the command is executed, and its response is dropped
    * - a core reset and a running test
      - the test ends. After boot the array is IDLE and its RAM holds what the test had written
+   * - a core reset and packets or responses in flight
+     - every one is lost with no response, staged scan data included. Both ports start again from
+       sequence 0 once boot is done
+   * - boot and packets
+     - no packet is taken until boot is done. FUSE_BOOT is fenced like every root command, so no
+       ring packet of either port is injected while it runs
    * - functional and test accesses
      - functional accesses are ignored while test_active is high
    * - a functional read and write of a single-port array in one clock
