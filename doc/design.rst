@@ -195,11 +195,19 @@ failing data columns of a syndrome and its spare-column bits, because the 146-bi
 widest array does not decode in one clock. The first stage splits the data columns into groups of 16
 and registers, for each group, its lowest and highest failing column and its count of failing columns
 up to three. The second takes the lowest and the highest failing group and adds the counts, saturating
-at three. Both stages only pass records along, so every record keeps its order and the stages need no
-forwarding. The update of the must-repair lines, the 8-entry table of the remaining failing cells and
-the lists of failing spare lines is one read-modify-write of registers per clock, so back-to-back fails
-on one row or column need no forwarding either. A table overflow, or a third must-repair row or column,
+at three. Both stages only pass records along, so every record keeps its order. The update of the
+must-repair lines, the 8-entry table of the remaining failing cells and the lists of failing spare lines
+is one read-modify-write of registers per clock. A table overflow, or a third must-repair row or column,
 makes the array unrepairable.
+
+The second stage also compares the record's row with every table entry and with both must-repair rows,
+a clock ahead of the update. With these compares in the update clock, the row fanned out to every entry
+and the large build missed the clock by 25.2 ps (``make synth-large``). The record ahead updates the
+summary in the same clock as the early compare, and it writes its row only into entries and must-repair
+rows that were free. The update therefore takes a line that was free and is now valid as a match when
+the two records share a row, and drops a match whose entry has been cleared. Columns are still compared
+in the update clock, so back-to-back fails on one column see each other directly. The row matches equal
+those of a compare in the update clock in every clock, and the intake's checker asserts this.
 
 A fail record reaches the summary three clocks after its compare result. The intake reports as busy
 while a record is in either decode stage, and the search loads an array only when its intake is not

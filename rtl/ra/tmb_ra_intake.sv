@@ -145,12 +145,20 @@ module tmb_ra_intake
   end
 
   // DECODE STAGE
+  // The row is also compared here with the table and the must-repair rows, a clock ahead of the
+  // update. The summary changes in that same clock by the record ahead, whose row can only land in
+  // lines that were free, so a free line is taken to match when the two records share a row.
   logic stage_valid;
   logic [ROW_BITS-1:0] stage_row;
   syndrome_cells_t stage_main;
   logic stage_spare_valid;
   logic stage_spare_index;
   syndrome_cells_t stage_spare;
+  logic [RA_ENTRIES-1:0] stage_cell_match;  // valid entry on this row
+  logic [RA_ENTRIES-1:0] stage_cell_free;
+  logic [RA_SPARES-1:0] stage_must_match;
+  logic [RA_SPARES-1:0] stage_must_free;
+  logic stage_row_repeat;  // same row as the record ahead
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -160,6 +168,11 @@ module tmb_ra_intake
       stage_spare_valid <= 1'b0;
       stage_spare_index <= 1'b0;
       stage_spare <= '0;
+      stage_cell_match <= '0;
+      stage_cell_free <= '0;
+      stage_must_match <= '0;
+      stage_must_free <= '0;
+      stage_row_repeat <= 1'b0;
     end else begin
       stage_valid <= group_valid;
       stage_row <= group_row;
@@ -167,20 +180,30 @@ module tmb_ra_intake
       stage_spare_valid <= group_spare_valid;
       stage_spare_index <= group_spare_index;
       stage_spare <= join_groups(group_spare);
+      for (int e = 0; e < RA_ENTRIES; e++) begin
+        stage_cell_match[e] <= summary.cells[e].valid && summary.cells[e].row == group_row;
+        stage_cell_free[e]  <= !summary.cells[e].valid;
+      end
+      for (int i = 0; i < RA_SPARES; i++) begin
+        stage_must_match[i] <= summary.must_rows[i].valid && summary.must_rows[i].row == group_row;
+        stage_must_free[i]  <= !summary.must_rows[i].valid;
+      end
+      stage_row_repeat <= group_row == stage_row;
     end
   end
 
   assign busy = group_valid || stage_valid;
 
   // TABLE UPDATE
-  // The whole update is one read-modify-write of the registered summary, so back-to-back fails on
-  // one row or column see each other without a forwarding path.
+  // One read-modify-write of the registered summary. Columns are compared here, and the row
+  // matches come from the decode stage.
   ra_summary_t next;
 
   logic [1:0] must_row_count;
   logic [1:0] must_col_count;
   logic [1:0] cols_left;
   logic [1:0] rows_left;
+  logic [RA_SPARES-1:0] must_row_match;
   logic row_is_must;
   logic [1:0][COL_BITS-1:0] new_col;
   logic [1:0] new_cell;
@@ -203,8 +226,7 @@ module tmb_ra_intake
   assign cols_left = 2'd2 - must_col_count;
   assign rows_left = 2'd2 - must_row_count;
 
-  assign row_is_must = (summary.must_rows[0].valid && summary.must_rows[0].row == stage_row) ||
-      (summary.must_rows[1].valid && summary.must_rows[1].row == stage_row);
+  assign row_is_must = (must_row_match != '0);
 
   assign new_col[0] = stage_main.first;
   assign new_col[1] = stage_main.last;
@@ -224,8 +246,14 @@ module tmb_ra_intake
     assign col_total[i] = 4'($countones(col_match[i])) + 4'd1;
   end
 
+  for (genvar i = 0; i < RA_SPARES; i++) begin : g_must_row
+    assign must_row_match[i] = summary.must_rows[i].valid &&
+        (stage_must_match[i] || (stage_must_free[i] && stage_row_repeat));
+  end
+
   for (genvar e = 0; e < RA_ENTRIES; e++) begin : g_entry
-    assign row_match[e] = summary.cells[e].valid && summary.cells[e].row == stage_row;
+    assign row_match[e] = summary.cells[e].valid &&
+        (stage_cell_match[e] || (stage_cell_free[e] && stage_row_repeat));
     assign free[e] = !summary.cells[e].valid;
   end
 

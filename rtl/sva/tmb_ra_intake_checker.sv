@@ -6,7 +6,11 @@ module tmb_ra_intake_checker
     input logic        clk,
     input logic        rst,
     input logic        clear,
-    input ra_summary_t summary
+    input ra_summary_t summary,
+
+    input logic [  ROW_BITS-1:0] stage_row,
+    input logic [RA_ENTRIES-1:0] row_match,
+    input logic                  row_is_must
 );
 
   logic [RA_ENTRIES-1:0] duplicate;
@@ -33,6 +37,20 @@ module tmb_ra_intake_checker
     end
   end
 
+  // Row matches of the update, formed directly from the summary
+  logic [RA_ENTRIES-1:0] direct_match;
+  logic direct_must;
+
+  always_comb begin
+    for (int e = 0; e < RA_ENTRIES; e++) begin
+      direct_match[e] = summary.cells[e].valid && summary.cells[e].row == stage_row;
+    end
+    direct_must = 1'b0;
+    for (int i = 0; i < RA_SPARES; i++) begin
+      if (summary.must_rows[i].valid && summary.must_rows[i].row == stage_row) direct_must = 1'b1;
+    end
+  end
+
   // TABLE CONTENTS
   assert property (@(posedge clk) disable iff (rst) duplicate == '0)
   else $error("ra intake: one cell held twice");
@@ -51,6 +69,13 @@ module tmb_ra_intake_checker
       summary.must_cols[0].col != summary.must_cols[1].col)
   else $error("ra intake: must-repair columns out of order or repeated");
 
+  // EARLY ROW COMPARE
+  assert property (@(posedge clk) disable iff (rst) row_match == direct_match)
+  else $error("ra intake: forwarded row match differs from the table");
+
+  assert property (@(posedge clk) disable iff (rst) row_is_must == direct_must)
+  else $error("ra intake: forwarded must-repair row differs from the summary");
+
   // CLEAR
   assert property (@(posedge clk) disable iff (rst) clear |=> summary == '0)
   else $error("ra intake: state left after clear");
@@ -58,8 +83,11 @@ module tmb_ra_intake_checker
 endmodule
 
 bind tmb_ra_intake tmb_ra_intake_checker ra_intake_checker (
-    .clk    (clk),
-    .rst    (rst),
-    .clear  (clear),
-    .summary(summary)
+    .clk        (clk),
+    .rst        (rst),
+    .clear      (clear),
+    .summary    (summary),
+    .stage_row  (stage_row),
+    .row_match  (row_match),
+    .row_is_must(row_is_must)
 );
