@@ -27,7 +27,7 @@ test-ra: $(RA_OUT)/sim/Vtb_ra
 	rm -f $(RA_OUT)/sim/ra.dat; \
 	$(RA_OUT)/sim/Vtb_ra $(RA_ARGS) $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(RA_OUT)/sim/ra.dat) \
 	  > $$log 2>&1; status=$$?; \
-	grep -E '^(FAIL|ERROR|REPAIR RATE|repairable|open|late)|%Error|%Fatal' $$log; \
+	grep -E '^(FAIL|ERROR|REPAIR RATE|repairable|open|late|repeated)|%Error|%Fatal' $$log; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	if [ -z "$$line" ]; then \
 	  echo "ra bench ended without its count (exit $$status), see $$log"; \

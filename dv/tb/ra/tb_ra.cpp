@@ -593,8 +593,43 @@ int main(int argc, char** argv) {
     if (alive) check_batch(bench, maps, directed);
   }
 
-  passed_checks = target.passed + open.passed + late.passed + directed.passed;
-  failed_checks = target.wrong + open.wrong + late.wrong + directed.wrong + (alive ? 0 : 1);
+  // Three fails on one row in three consecutive reads, or on one column in three consecutive rows,
+  // then lines that fit the table only once the first line is a must-repair line. Every read holds
+  // one cell, so the cells of one line come on consecutive clocks.
+  Tally repeated;
+  for (int i = 0; alive && i < 4; i++) {
+    std::vector<Map> maps(kSlots);
+    std::deque<Read> streams[kSlots];
+    for (int s = 0; s < kSlots; s++) {
+      Map& map = maps[s];
+      map.width = width[s];
+      map.depth = depth[s];
+      if (i % 2 == 0) {
+        for (int c = 0; c < 3; c++) map.cells.insert({false, 5, c});
+        map.cells.insert({false, 7, 3});
+        map.cells.insert({false, 9, 3});
+        map.cells.insert({false, 8, 4});
+        map.cells.insert({false, 10, 4});
+        map.cells.insert({false, 12, 5});
+        map.cells.insert({false, 12, 6});
+      } else {
+        for (int r = 20; r < 23; r++) map.cells.insert({false, r, 2});
+        map.cells.insert({false, 24, 5});
+        map.cells.insert({false, 24, 6});
+        map.cells.insert({false, 26, 7});
+        map.cells.insert({false, 26, 8});
+        map.cells.insert({false, 28, 9});
+        map.cells.insert({false, 30, 9});
+      }
+      streams[s] = make_cell_stream(map);
+    }
+    alive = drive_batch(bench, streams, i / 2);
+    if (alive) check_batch(bench, maps, repeated);
+  }
+
+  passed_checks = target.passed + open.passed + late.passed + directed.passed + repeated.passed;
+  failed_checks =
+      target.wrong + open.wrong + late.wrong + directed.wrong + repeated.wrong + (alive ? 0 : 1);
 
   double rate = target.repairable ? static_cast<double>(target.rtl_good) / target.repairable : 0.0;
   printf("repairable maps %d (from %d drawn), fault-free maps %d, reported unrepairable %d\n",
@@ -604,6 +639,7 @@ int main(int argc, char** argv) {
          open.repairable, open.rtl_repaired, open.rtl_missed);
   printf("late-fail maps %d: search repaired %d\n", late.maps, late.rtl_repaired);
   printf("directed maps %d: search repaired %d\n", directed.maps, directed.rtl_repaired);
+  printf("repeated-line maps %d: search repaired %d\n", repeated.maps, repeated.rtl_repaired);
   printf("cycles %llu\n", static_cast<unsigned long long>(bench.cycles));
 
   if (late.rtl_good == late.maps) {
@@ -618,6 +654,13 @@ int main(int argc, char** argv) {
   } else {
     failed_checks++;
     printf("FAIL directed maps not all repaired with the fewest spares\n");
+  }
+
+  if (repeated.rtl_good == repeated.maps) {
+    passed_checks++;
+  } else {
+    failed_checks++;
+    printf("FAIL repeated-line maps not all repaired with the fewest spares\n");
   }
 
   if (rate >= 0.99) {
