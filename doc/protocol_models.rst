@@ -11,16 +11,16 @@ both, and both check that the block can always finish its work.
 
 We wrote them before the RTL of the router, the merge unit and the stop and
 resume logic, so the rules they forced could go into the specification first.
-Those rules are listed under `Rules for the specification`_, and every
-counterexample found on the way is a directed test under `Directed tests`_.
+Each counterexample found on the way became a directed test case. Two of them
+have no top-level test yet, as the table of directed tests shows.
 
 Running the models
 ------------------
 
-``make -C model`` translates each model with Rumur (one thread, a state with
+``make model`` translates each model with Rumur (one thread, a state with
 no enabled rule is a deadlock), compiles the verifier with ``cc -O2 -mcx16``
-and runs it with a limit of 300 s. ``BUILD_DIR`` selects the folder for the
-generated C, the verifiers and their logs. A run passes only when the verifier
+and runs it with a limit of 300 s. The generated C, the verifiers and their
+logs go to ``build/protocol``. The models run outside CI. A run passes only when the verifier
 exits with 0 and prints ``No error found``. Every cover point in a model must
 be reached, because Rumur reports a cover point that is never hit as an error.
 
@@ -32,7 +32,8 @@ model with each constant flipped and passes only if that copy reports its
 counterexample, so the check that catches the rejected rule is shown to work
 on every run.
 
-Results of ``make -C model`` on one core (the verifiers run single-threaded):
+Results of ``make model`` on the current model files, with single-threaded
+verifiers:
 
 .. list-table::
    :header-rows: 1
@@ -73,10 +74,9 @@ Results of ``make -C model`` on one core (the verifiers run single-threaded):
      - 1 s
      - fail record lost, duplicated or out of order (expected)
 
-The run ran on two cores that a top-level test list shared with it.
-Earlier versions of the ring check took between 175 s and 279 s with the load,
-so it stays within the 300 s limit only with little to spare on a busy
-machine.
+The run shared two cores with a top-level test list. The ring check has
+taken up to 279 s on a loaded machine, so it keeps little margin under its
+300 s limit.
 
 Ring model
 ----------
@@ -465,18 +465,22 @@ READ_FAIL across a port reset (not model-checked)
   records twice. A READ_FAIL that carried the running total of records
   received from the array (modulo 256), with the node removing the
   difference from its own running total, would be safe against lost
-  commands, lost responses and port resets alike.
+  commands, lost responses and port resets alike. The specification keeps
+  the count of the previous read instead. After a port reset the host reads
+  with acknowledge zero and drops the records it already holds, which it can
+  tell apart because no two records of one run have the same element,
+  operation, row and spare flag.
 
 Slot budget in the raw view (not model-checked)
   A raw-view read of row 0 or 1 takes two slots, so eight slots keep a
   fault-free run at full rate only while no window of the reservation loop
   holds more than eight slots of reads. A read-only element such as the last
   one of March C- needs 2 + 2 + (W - 2) slots over a loop of W clocks, which
-  fits only for W of 6 or less. The loop limit of 8 clocks in the
-  architecture note (Fail capture, stop and resume) is therefore not enough
-  in the raw view. An element that reads row 0 or 1 several times per address
-  (r0, r0, r0 needs 10 slots over 5 clocks) stalls unless the loop is 4
-  clocks or shorter.
+  fits only for W of 6 or less. A loop limit of 8 clocks is therefore not
+  enough in the raw view. The specification bounds the loop at 4 + L
+  clocks, so 6 at most. An element that reads row 0 or 1 several times per
+  address (r0, r0, r0 needs 10 slots over 5 clocks) stalls unless the loop
+  is 4 clocks or shorter.
 
 Parked capture with its earlier fence
   Before a capture could be parked with the root idle, a parked capture had
@@ -613,30 +617,30 @@ Array pipeline, stop and READ_FAIL:
    the same sequence number and acknowledge count. A duplicate answer means
    the earlier read ran and its records are still at the head, so the next
    READ_FAIL (with a new sequence number) acknowledges zero.
-#. The specification must say how a host resumes fail reading after a port
-   reset. The running-total acknowledge described under `Findings`_ is one
-   way.
+#. After a port reset the host reads with acknowledge zero and drops the
+   records it already holds. No two records of one run have the same element,
+   operation, row and spare flag.
 #. Whether a record written on the clock of a READ_FAIL is returned by it is
    free, and the reference model must not predict it.
 
 Directed tests
 --------------
 
-Each counterexample found while writing and checking the models is a
-top-level test. The first two come from the rejected rules, the third from a
-first version of the ring model whose check was wrong but whose case is real,
-and the others from the altered copies listed under `Checks shown to fail`_.
-The two rows on loads around a capture come from the staging rule, one from
-the ``CAPTURE_TAG`` counterexample and one from the cover point of a head held
-with both slots taken while a capture waits.
+Each counterexample found while writing and checking the models, from the
+rejected rules and from the altered copies listed under `Checks shown to
+fail`_, is a directed test case below. The loads around a capture come from
+the ``CAPTURE_TAG`` counterexample and from the cover point of a head held
+with both slots taken while a capture waits. The last column names the
+top-level test that carries each case, or says that none does.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 42 40
+   :widths: 15 31 32 22
 
    * - case
      - stimulus
      - expected
+     - test
    * - capture after posted scan data
      - On the parallel port, back to back: scan setup to nodes 0 and 1, a
        scan data packet cut off by the idle limit after its first vector, a
@@ -646,16 +650,21 @@ with both slots taken while a capture waits.
      - The cut-off packet shifts nowhere and gets its error response. Every
        node, the last one included, shifts every vector of the second packet
        before its capture pulse, and all capture pulses fall on one clock.
+     - ``scan_cut_then_good`` sends this sequence with no node held busy.
+       ``scan_capture_busy_nodes`` captures while the node controllers are
+       busy.
    * - capture right after one load
      - A single complete scan data packet followed at once by SCAN_CAPTURE,
        in the large build.
      - Node 15 shifts the whole packet before its capture pulse.
+     - ``scan_capture_after_load``
    * - loads on both sides of a capture
      - In the large build, back to back on the parallel port: a complete scan
        data packet for every node, SCAN_CAPTURE, and a second complete packet
        for every node.
      - Every node, node 15 included, shifts the whole first packet before its
        capture pulses and the whole second packet after them.
+     - ``scan_overlap``
    * - next pattern behind a waiting capture
      - A load of several full-length packets, SCAN_CAPTURE, and at once three
        packets of the next pattern, with no gaps on the parallel port.
@@ -664,62 +673,85 @@ with both slots taken while a capture waits.
        last packet has shifted out. Every vector of the next pattern shifts
        after the capture pulses, in order, none lost or repeated, and the
        following unload matches the reference model.
+     - ``scan_overlap``
+   * - parked capture behind an unanswered setup
+     - On the parallel port, back to back: scan setup to nodes 0 and 1, a
+       scan data packet with a pass tail, SCAN_CAPTURE, with the setup still
+       on the ring when the capture reaches the injection.
+     - The capture's strobe comes only after the setup's merged response is
+       queued.
+     - none yet
    * - READ_FAIL command lost
      - Array 0 with two records in its FIFO. READ_FAIL (acknowledge 0), then
        READ_FAIL (acknowledge 2) with its sync word corrupted by the harness,
        then the host resends that packet with the same sequence number.
      - The resend runs, removes the two records and returns the next ones.
        The assembled stream equals the uninterrupted run.
+     - none yet
    * - READ_FAIL response lost
      - As above, but the harness drops the response of the second READ_FAIL
        and the host resends the same packet.
      - The resend is answered as a duplicate with no records. The next
        READ_FAIL (acknowledge 0) returns the records of the lost response.
        The stream equals the uninterrupted run.
+     - ``read_fail_lost`` drops responses and reads again with acknowledge 0.
+       The resend and its duplicate answer have no test yet.
    * - aborted packet behind a passing one
      - Two scan data packets back to back, the first complete, the second
        cut off after its first vector while the first still waits to shift.
      - Every node shifts the first packet whole and drops its slice of the
        second unshifted. One error response for the second packet.
+     - ``scan_cut_then_good``
    * - stopped TAP reader
      - Stop TCK with TAP responses pending, then run multicasts, scan loads
        and a capture on the parallel port.
      - Every parallel-port command is answered. The TAP responses come out
        once TCK restarts.
+     - ``tap_stopped_reader``, with multicasts and a test run but no scan
+       loads
    * - multicasts with a full merge table
      - Multicasts with different masks from both ports, more than the table
        holds, while one node is kept busy.
      - Each multicast gets exactly one merged response with the right
        responder bitmap, error bitmap and count sum.
+     - ``merge_table_full``
    * - scan data behind a scan command
      - A scan setup and a scan data packet back to back while the node
        controller is busy.
      - The scan unit stages no data until the setup has run.
+     - ``scan_capture_busy_nodes``, where scan data follows SCAN_READ at busy
+       nodes
    * - root fence
      - A repair-register write on one port and a fuse program on the other,
        back to back.
      - The fuse program runs only after the write's response is queued.
+     - ``fuse_behind_repair_write``, on one port. The injection bench drives
+       the fence from both ports.
    * - row counted once across an element boundary
      - A row with one cell stuck-at-1 and one stuck-at-0, at the last address
        of an element with r0, w1, r1, followed by a non-pause element. Run
        once without stops and once with a STOP at the element boundary.
      - The failing row count counts that row once for the element in both
        runs, and the two runs give identical counters.
+     - none. Every top-level run compares its counters with the model at
+       DONE, but no test places a STOP at this boundary.
    * - failure and breakpoint on the last read
      - Stop-on-fail on, a data breakpoint on the last address, a fault that
        fails the last read of the last element.
      - The array ends done with the breakpoint reported, the last record is
        in the FIFO, and RESUME gets an error status.
+     - ``stop_last_address``
    * - stop during a retention pause
      - STOP in the middle of a pause element, then RESUME.
      - The array stops when the pause ends, and the fail stream equals the
        uninterrupted run.
+     - ``stop_in_pause``
 
 Checks shown to fail
 --------------------
 
 To show that the checks can fail, we ran altered copies of the models, each
-with one rule broken. These copies are not part of ``make -C model``. Each
+with one rule broken. These copies are not part of ``make model``. Each
 line gives the change and the first error the checker reported.
 
 .. list-table::
