@@ -34,10 +34,11 @@ the other's down flag. The second request is needed because the acknowledge path
 acknowledge flop and its two synchronizer stages) can still hold three values from before the clear.
 They can satisfy the wait before the first request, the first request and its release, but never the
 second request. A side therefore never runs on an acknowledge that was caused before its clear began,
-whatever the ratio of the clocks and however often either side resets during the handshake. The receiver takes the gray pointer one clock after its synchronizer and
-holds the falling down flag for that clock, so a pointer zeroed by a clear is never seen before the
-down flag. A clear with both clocks running takes up to five round trips through the synchronizers, and
-a side that is held in reset, or whose clock is stopped, holds the other side's clear until it runs again.
+whatever the ratio of the clocks and however often either side resets during the handshake. The
+receiver takes the gray pointer one clock after its synchronizer and holds the falling down flag for
+that clock, so a pointer zeroed by a clear is never seen before the down flag. A clear with both clocks
+running takes up to five round trips through the synchronizers. A side that is held in reset, or whose
+clock is stopped, holds the other side's clear until it runs again.
 
 Ingress
 -------
@@ -96,8 +97,8 @@ packet by packet, in fair alternation.
 entry, and the last part produces the merged response. The entry's count total is read when the part's
 command word arrives, and the part's count word is added to that copy in two 16-bit halves in its own
 clock. The update at the end of the part then only adds the carry of the lower half into the upper
-half, so the table read and the adder never share a clock, and the merged response leaves as early as
-before.
+half, so the table read and the adder never share a clock and the split costs the merged response no
+extra clock.
 
 ``tmb_egress`` takes whole responses from four sources (merge, root controller and the two framers),
 queues each into its port's 128-word buffer with the sync word in front and the CRC behind, and drops
@@ -107,8 +108,9 @@ current session and are never stale.
 Node
 ----
 
-``tmb_node`` groups one lane partition: a router, ``tmb_node_ctrl``, ``tmb_fail_capture``, four array
-slices of ``tmb_march_seq`` and ``tmb_mem_wrap``, and the scan unit's place. The sideband to the root is
+``tmb_node`` groups one lane partition. It contains a router, ``tmb_node_ctrl``, ``tmb_fail_capture``,
+a ``tmb_ra_intake`` per array and one ``tmb_ra_search``, four array slices of ``tmb_march_seq`` and
+``tmb_mem_wrap``, and the scan unit ``tmb_scan_node``. The sideband to the root is
 registered once inside the node and once at the root in each direction, so every node sees a grant or a
 strobe on the same clock.
 
@@ -131,7 +133,7 @@ The FIFO's count and pointers move in the clock of the push, but the records are
 later from a write stage. The stage holds both records and a registered enable and select for each of
 the eight words, so the compare's fail flag ends at a few flops instead of driving the write enables of
 the whole store. A read of a word that is still in the stage is taken from the stage, so a record can be
-read in the clock after its push, as before.
+read in the clock after its push.
 
 Array slice
 -----------
@@ -183,9 +185,9 @@ for every waiting array whether its weight fits the budget left after the grant 
 second picks the lowest rank among those that fit. For the pick, every pair of arrays is compared a
 clock ahead from the ranks of the next clock, and 2,016 flops in the large build hold which array of
 each pair goes first (lower rank, then lower index). An array is picked when it fits and waits and goes
-first against every other array that does, so the pick is one wide AND per array. A 64-way tree of rank
-comparisons behind the fit check did not meet the clock in the large build. Releases are applied one per
-clock, when an array's request drops.
+first against every other array that does, so the pick is one wide AND per array. We use the pairwise
+form because a 64-way tree of rank comparisons behind the fit check misses the clock in the large
+build. Releases are applied one per clock, when an array's request drops.
 
 Redundancy analysis
 -------------------
