@@ -2,12 +2,15 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
-cases through it. A second review of the plan followed. Every case below was found to hold for the plan
-as first written, and the plan was fixed. The table names the test or run that exercises each case.
-Tests are top-level tests of ``make test`` unless a bench, a proof or the long list
-(``make test-top-long``) is named. Every named test and bench passed in the last CI run on the current
-RTL unless its row says otherwise. A long-list test has passed on the current RTL only where its row
-says so.
+cases through it. A second review of the plan followed. Every failing case below was real for the
+plan as first written, and the plan was fixed. The last column names the test or run that exercises
+each case.
+
+A test named alone is a top-level test of the CI list (``make test``). Benches, proofs, the protocol
+models and the long list (``make test-top-long``) are named as such. Every bench named below passed in
+one ``make test`` run of the current RTL. No top-level test of the CI list named below is on the list
+of known failures. The protocol models (``make model``) and the long list run outside CI, and each
+row that names one of them says what is known of it.
 
 First review
 ------------
@@ -27,29 +30,33 @@ First review
      - serious
      - Nodes send plain status responses. A merge table at the ring's return, keyed by port, epoch and
        sequence, combines them. Injection holds a multicast while the table is full.
-     - ring protocol model; ``multicast_overlap``, ``merge_table_full``
+     - ``multicast_overlap`` and ``merge_table_full``. The ring protocol model checks two masks, and
+       its recorded run on the current model files found no error.
    * - O2
      - A fuse program overtakes an earlier repair-register write from the same port.
      - serious
      - Root commands are fences for the whole block.
-     - ``fuse_behind_repair_write``; repair controller bench (``test-repair``), which checks that
-       FUSE_PROGRAM programs the registers active when it runs but not the fence itself
+     - ``fuse_behind_repair_write`` sends two writes and FUSE_PROGRAM back to back on one port, then
+       resets, boots and checks the registers. ``repair_flow`` reruns repaired arrays after fuse
+       program, reset and boot. The repair controller bench (``test-repair``) checks that
+       FUSE_PROGRAM programs the registers active when it runs.
    * - O3
      - Scan payload reaches the scan unit while the capture command waits in the node's queue.
      - serious
      - No local scan delivery while the node controller holds an unfinished scan-class command.
-     - ``scan_overlap``, ``scan_capture_after_load``; router bench ``scan_hold`` case
+     - ``scan_overlap``, ``scan_capture_after_load`` and ``scan_capture_busy_nodes``, and the router
+       bench's ``scan_hold`` case
    * - O4
      - Capture pulses reach the first and last node about 90 clocks apart.
      - serious
      - Capture is a root fence with one strobe on the fixed-latency sideband.
-     - every top-level scan test checks that all nodes pulse on one clock. The scan bench has a single
-       node and does not check this
+     - ``scan_load_capture`` and every other top-level scan test check that all nodes pulse on the
+       same clock. The scan bench has a single node and does not check this.
    * - O5
      - The TAP's accepted flag arrives one scan late, so a word is lost.
      - serious
      - Capture-DR reserves a slot and captures a ready bit.
-     - ``tap_full_fifo``, driven by the harness's own TAP driver and not by OpenOCD
+     - ``tap_full_fifo``, driven by the harness's own TAP driver. OpenOCD does not drive this case.
    * - O6
      - A shared fail FIFO cannot give four arrays a slot every clock.
      - minor
@@ -73,19 +80,22 @@ First review
    * - L1
      - A core reset alone leaves old words in the TCK sides of the TAP FIFOs.
      - serious
-     - The core reset flushes the TCK sides through a handshake. PACKET reports not ready until done.
+     - The core reset flushes the TCK sides through a handshake. PACKET reports not ready until both
+       sides are empty and boot is done.
      - ``core_reset_in_flight``
    * - L2
      - A TAP reset or idle gap in a cut-through scan packet leaves the ring path open.
      - serious
-     - An aborted tail ends every given-up scan packet. Nodes drop slices without a pass.
-     - ``scan_cut_then_good``; framer bench (aborted tails); scan bench (verdicts other than pass are
-       dropped)
+     - An aborted tail ends every given-up scan packet, and nodes drop slices without a pass. The idle
+       limit is on after reset for scan packets, and scan data comes only from the parallel port.
+     - ``scan_cut_then_good``, the framer bench (aborted tails) and the scan bench (verdicts other
+       than pass are dropped)
    * - L3
      - A lost READ_FAIL response loses its records.
      - serious
      - READ_FAIL peeks and acknowledges the previous read.
-     - pipeline protocol model; ``read_fail_lost``
+     - ``read_fail_lost``, and the pipeline protocol model, whose recorded run on the current model
+       files found no error. A READ_FAIL lost before the node and sent again has no top-level test.
    * - L4
      - After a TAP reset a late response of the old session carries the new session's sequence number.
      - serious
@@ -95,14 +105,14 @@ First review
      - A stopped TAP reader blocks the response channel.
      - serious
      - Egress reservations at header time.
-     - ring protocol model; ``tap_stopped_reader``
+     - ``tap_stopped_reader``, and the ring protocol model, whose recorded run on the current model
+       files found no error
    * - L6
      - Lowering the budget below a waiting array's weight strands it.
      - minor
      - Such a budget write is refused.
-     - ``budget_refused``, and the root bench's write of the budget in force while an array waits
-       beside the weight in use. ``random_traffic`` keeps the budget in force while arrays wait and
-       run
+     - ``budget_refused``, and the root bench's write of the budget in force while an array waits.
+       ``random_traffic`` keeps the budget in force while arrays wait and run.
    * - L7
      - A two-stage scheduler grants one array twice or overspends.
      - minor
@@ -118,7 +128,7 @@ First review
        run.
      - minor
      - A stop in a pause acts at its end. The invariant holds for stops shorter than the retention time.
-     - ``stop_resume_stream``; ``stop_in_pause``
+     - ``stop_resume_stream`` and ``stop_in_pause``
    * - B1
      - The raw view sweeps 4,098 rows and misses 10N+32.
      - serious
@@ -133,28 +143,30 @@ First review
      - Waves of identical arrays make the two-term bound unreachable.
      - serious
      - A third term for the waves each type needs.
-     - reference model self-check (``test-model``) of the wave term
+     - the reference model's self-check (``test-model``) of the wave term
    * - B4
      - Greedy longest-first misses 110% where a better packing exists.
      - serious
      - Programmable ranks from the model's packing.
-     - ``full_run_bound`` (long list, large build). It last passed on the RTL before the latest changes
-       to the framer, the TAP bridge, the sequencer, the memory wrapper and the merge table, and has
-       not run on the current RTL
+     - ``full_run_bound`` (long list, large build) has not run on the current RTL. It last passed
+       before the latest changes to the framer, the TAP bridge, the sequencer, the memory wrapper and
+       the merge table.
    * - B5
      - Fit check, pick and subtract do not fit one clock, and a naive pipeline overspends.
      - serious
      - A grant every two clocks against the budget net of the grant in flight.
-     - power scheduler checker; proof ``power_sched:budget`` on an 8-array proof build (the 16-array
-       induction does not finish); ``power_budget``; synthesis timing of the scheduler, which meets the
-       clock in both builds (``make synth-large``, ``make synth-small``)
+     - the power scheduler checker, ``power_budget``, and the proof ``power_sched:budget`` on an
+       8-array proof build, proved in the run recorded in the formal notes (the 16-array induction
+       does not finish). The scheduler meets the clock in both builds in the timing notes
+       (``make synth-large``, ``make synth-small``).
    * - B6
      - Compare-mode unload uses about half the bus.
      - minor
      - The 95% target is for MISR unload. The compare-mode figure is documented.
-     - ``scan_efficiency`` (long list, MISR unload, current RTL), both chain sets above 95%.
-       ``scan_efficiency_status_reads`` does not pass: with READ_STATUS from the TAP the 64-bit set
-       reaches 94.85% against 95% (listed). Compare mode is not measured
+     - ``scan_efficiency`` (long list, MISR unload) reached 95.66% and 97.50% for the two chain sets
+       in its last run, which came before the latest changes to the repair controller and the node
+       controller's split. ``scan_efficiency_status_reads`` fails and is listed, because with
+       READ_STATUS from the TAP the 64-bit set reaches 94.85%. Compare mode is not measured.
 
 Second review
 -------------
@@ -174,23 +186,23 @@ Second review
      - serious
      - A spare column failing on a main row stays usable if that row is replaced by a spare row, and
        likewise for spare rows failing in a column.
-     - redundancy analysis bench (``test-ra``), the reference model's self-check of this case
+     - the redundancy analysis bench (``test-ra``), the reference model's self-check of this case
        (``test-model``) and ``spare_row_faulty``
    * - R2
      - SCAN_CAPTURE passes its fence before a posted scan packet reaches a far node.
      - serious
      - Scan packets travel the whole ring. Capture waits until every injected scan tail has returned
        before it tests the idle flags.
-     - ring protocol model; scan packets return to the root (router bench); root bench waits for
-       quiet and idle; router bench ``scan_tail`` and ``tail_stall`` cases (a tail waits until its
-       node has taken it);
-       ``scan_capture_after_load``
+     - ``scan_capture_after_load``, the root bench (capture waits for quiet and idle), and the router
+       bench's ``scan_tail`` and ``tail_stall`` cases (a tail waits until its node has taken it and
+       returns to the root). The ring protocol model's copy without the tail return reproduces the
+       counterexample in every ``make model`` run.
    * - R3
      - The chain CRC checks the first pass but the second pass is applied.
      - serious
      - After update a capture pass reads the active registers back and checks their CRC.
-     - repair controller bench: a chain bit damaged in the second pass is caught by the capture check;
-       ``fuse_flipped_bit`` damages the chain's return at boot; ``chain_return_damaged``
+     - the repair controller bench (a chain bit damaged in the second pass is caught by the capture
+       check), ``fuse_flipped_bit`` (the chain's return damaged at boot) and ``chain_return_damaged``
    * - R4
      - CONFIG_ALG is accepted while a started array waits for power, so it runs another algorithm.
      - serious
@@ -201,10 +213,11 @@ Second review
      - serious
      - Scan packets after SCAN_CAPTURE pass the waiting capture, carry a capture count and are staged
        until the strobe. The capture waits only for the scan packets ahead of it.
-     - ring protocol model (``CAPTURE_TAG``); scan bench ``staging``; injection bench;
-       ``scan_overlap``; ``scan_efficiency`` (long list, current RTL)
+     - ``scan_overlap``, the scan bench's ``staging`` case and the injection bench. ``scan_efficiency``
+       (long list) as in B6. The ring protocol model's copy without ``CAPTURE_TAG`` reproduces its
+       counterexample in every ``make model`` run.
    * - R6
      - After a reset, sequence 255 is answered as a duplicate of a packet that never ran.
      - serious
      - A duplicate needs a packet accepted since the port's last reset.
-     - framer bench; top-level ``seq_after_reset``
+     - the framer bench and ``seq_after_reset``
