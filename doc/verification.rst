@@ -332,6 +332,35 @@ keeps its first seed in CI.
      - a multicast STOP of two slots per node meeting the nodes at the ends of their runs. The
        merged answer (responder and error bitmaps, OR of the flag words, sum of the counts) and every
        array's state against the model
+   * - ``bp_vector_slot_ignored``
+     - a vector-form SET_BP whose slot field names slot 3, sent over row-form breakpoints at the same
+       index. Only the lane's node stops, on the bank's slot at the element's row, and the other nodes
+       stop where their row-form breakpoints were
+   * - ``bp_raw_data_columns``
+     - data breakpoints with a spare column and a spare row cell stuck at 1. In the raw view the
+       compare sees the main row's data columns only, and in both views a mask bit above the width
+       compares with zero
+   * - ``tap_long_packet_scan``
+     - every word of three TAP packets in a PACKET scan of 35 to 74 bits with other data shifted in
+       first, and scans of 3 to 33 bits between them. Responses and the TAP port's counters against
+       the model
+   * - ``error_response_overtakes``
+     - CHAIN_CAPTURE followed by packets with a CRC, header and sequence error and a NOP on the
+       parallel port. The error responses leave first, then CHAIN_CAPTURE and the NOP that its fence
+       held
+   * - ``irq_lag``
+     - ``irq_done`` and ``irq_fail`` rise and fall exactly two clocks after ``test_active`` shows the
+       array entering DONE or taking a START, over a failing run, a second START and a clean run
+   * - ``ready_without_valid``
+     - ``port_in_valid`` flipped after every clock's inputs are driven, through reset, boot and
+       traffic with egress backpressure. ``port_in_ready`` must not change
+   * - ``chain_error_after_update``
+     - a CHAIN_LOAD whose capture pass and every later pass come back damaged, after a root copy
+       that differs from every repair register. It answers CHAIN_ERROR and every register holds the
+       words sent
+   * - ``fuse_boot_fence``
+     - a repair write right behind FUSE_BOOT on the parallel port, and the last word of a TAP repair
+       write sent while FUSE_BOOT runs. Both writes take effect after boot's chain load
 
 Formal proofs
 -------------
