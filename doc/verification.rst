@@ -346,8 +346,8 @@ keeps its first seed in CI.
        the model
    * - ``error_response_overtakes``
      - CHAIN_CAPTURE followed by packets with a CRC, header and sequence error and a NOP on the
-       parallel port. The error responses leave first, then CHAIN_CAPTURE and the NOP that its fence
-       held
+       parallel port. The three error responses leave first, in their packets' order, ahead of
+       CHAIN_CAPTURE and of the NOP that its fence held
    * - ``irq_lag``
      - ``irq_done`` and ``irq_fail`` rise and fall exactly two clocks after ``test_active`` shows the
        array entering DONE or taking a START, over a failing run, a second START and a clean run
