@@ -104,6 +104,14 @@ queues each into its port's 128-word buffer with the sync word in front and the 
 ring and root responses whose epoch is stale. The framers' own error responses belong to the framer's
 current session and are never stale.
 
+Each port's writer writes the sync word, then the response's words as its source hands them over,
+selected by the registered source rather than by the arbiter. A word is folded into the CRC in the
+clock after it is written, and the CRC word is registered once more, so it enters the buffer two clocks
+after the last word of the response. The CRC word then reaches the buffer straight from a register,
+because the fold ahead of the buffer's 128 entries missed the clock in the large build. A response
+of n words occupies the writer for n + 3 clocks when its source does not stall, and its reservation is
+returned in the clock in which its CRC word is written.
+
 Node
 ----
 

@@ -97,6 +97,7 @@ module tmb_egress
   // Per-port writer and buffer signals
   write_state_e state[PORTS];
   logic [PORTS-1:0] fifo_push;
+  word_t [PORTS-1:0] fifo_push_data;
   logic [PORTS-1:0] fifo_full;
   logic [PORTS-1:0][COUNT_BITS-1:0] fifo_count;
   logic [PORTS-1:0] start_write;
@@ -155,7 +156,6 @@ module tmb_egress
     assign flit_valid = source_valid[active];
 
     // WRITER
-    word_t fifo_push_data;
     logic fifo_pop;
     word_t fifo_pop_data;
     logic fifo_empty;
@@ -165,6 +165,7 @@ module tmb_egress
     logic [31:0] crc_next;
     word_t crc_word;  // body word still to be folded into crc
     logic crc_pending;
+    word_t crc_result;
     logic [RESERVE_BITS-1:0] command_size;
 
     assign flit_command = command_t'(flit.data);
@@ -183,7 +184,7 @@ module tmb_egress
 
     always_comb begin
       fifo_push[p] = 1'b0;
-      fifo_push_data = SYNC_WORD;
+      fifo_push_data[p] = SYNC_WORD;
       take = 1'b0;
       start_write[p] = 1'b0;
       start_drop[p] = 1'b0;
@@ -200,15 +201,15 @@ module tmb_egress
             end
           end
           WRITE_BODY: begin
-            fifo_push_data = flit.data;
+            fifo_push_data[p] = source_flit[source].data;
             if (flit_valid && !fifo_full[p]) begin
               fifo_push[p] = 1'b1;
               take = 1'b1;
             end
           end
           WRITE_CRC: begin
-            fifo_push_data = ~crc_next;
-            if (!fifo_full[p]) begin
+            fifo_push_data[p] = crc_result;
+            if (!crc_pending && !fifo_full[p]) begin
               fifo_push[p] = 1'b1;
               queue_release[p] = 1'b1;
             end
@@ -276,7 +277,8 @@ module tmb_egress
 
     // CRC
     // Each body word is folded in one clock after it is taken, so the source select and flush stay
-    // off the CRC logic. The CRC word itself is formed from the folded value.
+    // off the CRC logic. The CRC word is registered once more and written in the clock after the last
+    // fold, so the buffer's write data never passes through the fold.
     assign crc_next = crc_pending ? tmb_crc_pkg::crc32_word(crc, crc_word) : crc;
 
     always_ff @(posedge clk) begin
@@ -288,7 +290,8 @@ module tmb_egress
     end
 
     always_ff @(posedge clk) begin
-      crc_word <= flit.data;
+      crc_word   <= flit.data;
+      crc_result <= ~crc_next;
       if (start_write[p]) begin
         crc <= tmb_crc_pkg::CRC_INIT;
       end else begin
@@ -317,7 +320,7 @@ module tmb_egress
         .rst      (rst),
         .flush    (port_flush[p]),
         .push     (fifo_push[p]),
-        .push_data(fifo_push_data),
+        .push_data(fifo_push_data[p]),
         .full     (fifo_full[p]),
         .pop      (fifo_pop),
         .pop_data (fifo_pop_data),

@@ -25,6 +25,7 @@ module tmb_egress_checker
     input logic  [  PORTS-1:0]                   out_ready,
     input word_t [  PORTS-1:0]                   out_data,
     input logic  [  PORTS-1:0]                   fifo_push,
+    input word_t [  PORTS-1:0]                   fifo_push_data,
     input logic  [  PORTS-1:0]                   fifo_full,
     input logic  [  PORTS-1:0][  COUNT_BITS-1:0] fifo_count,
     input logic  [  PORTS-1:0]                   start_write,
@@ -141,6 +142,23 @@ module tmb_egress_checker
     assert property (@(posedge clk) disable iff (rst) open |-> !fifo_full[p])
     else $error("tmb_egress: port %0d response stalled on a full buffer", p);
 
+    // CRC WORD
+    // Folded from the words as they are written, so a CRC word written before its last body word
+    // is folded does not match
+    logic [31:0] written_crc;
+
+    always_ff @(posedge clk) begin
+      if (start_write[p]) begin
+        written_crc <= tmb_crc_pkg::CRC_INIT;
+      end else if (open && fifo_push[p] && !queue_release[p]) begin
+        written_crc <= tmb_crc_pkg::crc32_word(written_crc, fifo_push_data[p]);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (rst)
+        open && queue_release[p] |-> fifo_push_data[p] == ~written_crc)
+    else $error("tmb_egress: port %0d CRC word does not match the words written", p);
+
     // COVERAGE
     cover property (@(posedge clk) disable iff (rst) reserve_request[p] && !reserve_grant[p]);
     cover property (@(posedge clk) disable iff (rst) out_valid[p] && !out_ready[p]);
@@ -167,6 +185,7 @@ bind tmb_egress tmb_egress_checker #(
     .out_ready      (out_ready),
     .out_data       (out_data),
     .fifo_push      (fifo_push),
+    .fifo_push_data (fifo_push_data),
     .fifo_full      (fifo_full),
     .fifo_count     (fifo_count),
     .start_write    (start_write),
