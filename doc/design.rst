@@ -111,7 +111,9 @@ clock after it is written, and the CRC word is registered once more, so it enter
 after the last word of the response. The CRC word then reaches the buffer straight from a register,
 because the fold ahead of the buffer's 128 entries missed the clock in the large build. A response
 of n words occupies the writer for n + 3 clocks when its source does not stall, and its reservation is
-returned in the clock in which its CRC word is written.
+returned in the clock in which its CRC word is written. A stale response is dropped the same way:
+the writer registers its source when the arbiter picks it and takes its words from the next clock on,
+so a source's ready depends on the registered source alone.
 
 Node
 ----

@@ -117,7 +117,6 @@ module tmb_egress
     logic [SOURCE_BITS-1:0] pick;
     logic pick_valid;
     logic pick_stale;
-    logic [SOURCE_BITS-1:0] active;
     logic flit_valid;
 
     // Field views of whole words, of which only a few fields are read
@@ -151,9 +150,8 @@ module tmb_egress
     // the framer, so only ring and root responses are checked against the epoch.
     assign pick_stale = (source_flit[pick].epoch != port_epoch[p])
         && (pick != SOURCE_PARALLEL) && (pick != SOURCE_TAP);
-    assign active = (state[p] == WRITE_IDLE) ? pick : source;
-    assign flit = source_flit[active];
-    assign flit_valid = source_valid[active];
+    assign flit = source_flit[source];
+    assign flit_valid = source_valid[source];
 
     // WRITER
     logic fifo_pop;
@@ -194,14 +192,13 @@ module tmb_egress
           WRITE_IDLE: begin
             if (pick_valid && pick_stale) begin
               start_drop[p] = 1'b1;
-              take = 1'b1;
             end else if (pick_valid && !fifo_full[p]) begin
               start_write[p] = 1'b1;
               fifo_push[p]   = 1'b1;
             end
           end
           WRITE_BODY: begin
-            fifo_push_data[p] = source_flit[source].data;
+            fifo_push_data[p] = flit.data;
             if (flit_valid && !fifo_full[p]) begin
               fifo_push[p] = 1'b1;
               take = 1'b1;
@@ -223,7 +220,7 @@ module tmb_egress
 
     always_comb begin
       source_take[p] = '0;
-      source_take[p][active] = take;
+      source_take[p][source] = take;
     end
 
     always_ff @(posedge clk) begin
