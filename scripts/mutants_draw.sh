@@ -44,6 +44,8 @@ unit_of() {
   esac
 }
 
+# A drawn row names its bench only, and the runner fails it until the row names the case that kills
+# it
 test_of() {
   case "$1" in
     rtl/ingress/*) echo framer ;;
@@ -54,7 +56,7 @@ test_of() {
     rtl/ra/*) echo ra ;;
     rtl/repair/*) echo repair ;;
     rtl/scan/*) echo scan ;;
-    *) echo top-small ;;
+    *) echo top ;;
   esac
 }
 

@@ -1,15 +1,12 @@
 #!/bin/bash
-# Runs every mutant of the table against a copy of the sources; each one must be killed by its test
-# or proved equivalent.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-build=${BUILD:-$PWD/build}/mutants
-units=${MUTANT_UNITS:-ingress fabric array tap root node fail common ra repair scan}
-jobs=${MUTANT_JOBS:-4}
-top_jobs=${MUTANT_TOP_JOBS:-2}
+top_build=${BUILD:-$PWD/build}
+build=$top_build/mutants
+jobs=${MUTANT_JOBS:-$(nproc)}
 only=("$@")
 builds=(small large)
 slang=${SLANG:-slang}
@@ -17,19 +14,98 @@ sby=${SBY:-sby}
 eqy=${EQY:-eqy}
 proof_limit=${MUTANT_PROOF_LIMIT:-600}
 proof_jobs=${MUTANT_PROOF_JOBS:-2}
+case_limit=${MUTANT_CASE_LIMIT:-900}
+framer_episodes=${MUTANT_FRAMER_EPISODES:-5000}
 
-# Shorter runs of the unit benches; a mutant needs one failing check, not the full target figures
-declare -A quick=(
-  [framer]="FRAMER_EPISODES_large=3000 FRAMER_EPISODES_small=3000"
-  [router]=""
-  [slice]=""
-  [tap]=""
-  [root]=""
-  [ra]="RA_ARGS=+maps=2000"
-  [repair]=""
-  [scan]=""
-  [top-small]=""
-)
+# COMPILER CACHE
+# Every copy sits at the same depth under the base folder, so ccache finds the objects of the
+# unmutated build for every file that a row's line leaves alone.
+if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$top_build/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  export CCACHE_NOHASHDIR=1
+fi
+
+# TESTS
+# A row's test is BENCH:BUILD:CASE:SEED, one case of a unit bench or one top-level test on one
+# seed, or eqy for a row proved equivalent. The RA bench takes the number of fault maps as its case,
+# and the slice bench runs all its shapes in one case.
+binary() {
+  local bench=$1 variant=$2
+  case $bench in
+    top) echo "top/$variant/Vtmb_harness_top" ;;
+    framer) echo "framer/sim-$variant/Vtmb_framer_bench" ;;
+    tap) [ "$variant" = fifo ] && echo tap/sim/fifo/Vtb_async_fifo || echo "tap/sim/$variant/Vtb_tap" ;;
+    root) [ "$variant" = inject ] && echo root/sim/inject/Vtb_inject || echo "root/sim/$variant/Vtb_root" ;;
+    router | scan | repair) echo "$bench/sim/$variant/Vtb_$bench" ;;
+    slice) echo slice/sim/Vtb_slice ;;
+    ra) echo ra/sim/Vtb_ra ;;
+  esac
+}
+
+valid_test() {
+  local bench variant name seed
+  IFS=: read -r bench variant name seed <<<"$1"
+  [[ "$1" =~ ^[a-z]+:[a-z]+:[a-z0-9_]+:[0-9]+$ ]] && [ -n "$(binary "$bench" "$variant")" ]
+}
+
+# Runs test $3 from sources $1 with binaries under $2 and prints pass, killed, hang or error. A kill
+# is a FAIL or ERROR line of the bench or harness, or a failed assertion of a checker. The cycle
+# watchdogs report through these lines, and a wall-clock limit is never a kill. A pass needs exit 0
+# and a PASS line or a closing count with no failure.
+run_case() {
+  local source=$1 binaries=$2 test=$3 log=$4
+  local bench variant name seed command status
+  IFS=: read -r bench variant name seed <<<"$test"
+  local program=$binaries/$(binary "$bench" "$variant")
+  case $bench in
+    top)
+      mkdir -p "$log.d"
+      printf '%s %s\n' "$name" "$seed" >"$log.d/suite.txt"
+      command=("$program" --build "$variant" --suite "$log.d/suite.txt"
+        --known dv/tests/cases/known_failing.txt --jobs 1 --timeout "$case_limit"
+        --openocd-dir "$source/dv/openocd" --log-dir "$log.d")
+      ;;
+    framer) command=("$program" --seed "$seed" --episodes "$framer_episodes" "$name") ;;
+    ra) command=("$program" "+maps=$name" +verilator+rand+reset+2 +verilator+seed+"$seed") ;;
+    *) command=("$program" +test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed") ;;
+  esac
+  (cd "$source" && exec timeout -k 10 "$((case_limit + 60))" "${command[@]}") >"$log" 2>&1
+  status=$?
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ] || grep -q -E '^FAIL .*wall-clock limit' "$log"; then
+    echo hang
+  elif grep -q -E '^(FAIL|ERROR)|%(Error|Fatal): .*\.sv:[0-9]+' "$log"; then
+    echo killed
+  elif [ "$status" -eq 0 ] && grep -q -E '^PASS|^[1-9][0-9]* passed, 0 failed$' "$log"; then
+    echo pass
+  else
+    echo error
+  fi
+}
+
+# First line of the check that failed in log $1
+check_line() {
+  grep -m 1 -E '^(FAIL|ERROR)|%(Error|Fatal): .*\.sv:[0-9]+' "$1" | cut -c 1-200
+}
+
+# Processor seconds of a shell's finished children, from bash's times written to file $1
+processor_seconds() {
+  awk 'NR == 2 {
+    total = 0
+    for (field = 1; field <= 2; field++) {
+      split($field, part, "m")
+      total += part[1] * 60 + part[2]
+    }
+    printf "%.0f\n", total
+  }' "$1" 2>/dev/null
+}
+
+copy_sources() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  git ls-files -z | xargs -0 tar -cf - | tar -C "$1" -xf -
+}
 
 # A mutant that survives its test or does not build counts only when the waiver table names it
 uncaught() {
@@ -44,9 +120,7 @@ uncaught() {
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work="$build/$id"
-  rm -rf "$work"
-  mkdir -p "$work/src"
-  git ls-files -z | xargs -0 tar -cf - | tar -C "$work/src" -xf -
+  copy_sources "$work/src"
 
   # A line that moved keeps its row: the nearest line with the same text is taken
   if [ "$(sed -n "${line}p" "$work/src/$file")" != "$old" ]; then
@@ -62,8 +136,10 @@ run_one() {
   fi
   awk -v number="$line" -v text="$new" 'NR == number { print text; next } { print }' "$file" >"$work/src/$file"
 
-  # A mutant that the lint's elaboration or the synthesis read refuses does not build, and a build
-  # error is no kill. The simulator alone would only warn on an elaboration $error.
+  # A mutant that slang or the synthesis read refuses in either build does not build, and a build
+  # error is no kill. The simulator alone would only warn on an elaboration $error. Both tools read
+  # both builds, whichever build the row's test uses, so that a row is never counted killed on one
+  # build while the other refuses it.
   local build_name
   for build_name in "${builds[@]}"; do
     if ! (cd "$work/src" && $slang --quiet -f "rtl/tmb_$build_name.f" -f rtl/sva/sva.f --top tmb_top) \
@@ -77,26 +153,38 @@ run_one() {
       return
     fi
   done
-  if [ "$test" = eqy ] || [ "$test" = equiv ]; then
+  times >"$work/elab.times"
+  if [ "$test" = eqy ]; then
     run_proof "$work" "$id" "$file" "$line"
     return
   fi
-  if ! make -C "$work/src" --no-print-directory BUILD="$work/build" ${quick[$test]} "build-$test" \
-    >"$work/build.log" 2>&1; then
+  if ! valid_test "$test"; then
+    echo "broken $id: test '$test' names no bench case (BENCH:BUILD:CASE:SEED)" >"$work/result"
+    return
+  fi
+  local reference
+  reference=$(cat "$build/unmutated/$test.outcome" 2>/dev/null || echo missing)
+  if [ "$reference" != pass ]; then
+    echo "broken $id: $test does not pass on the unmutated design ($reference)" >"$work/result"
+    return
+  fi
+
+  local bench variant name seed
+  IFS=: read -r bench variant name seed <<<"$test"
+  if ! make -C "$work/src" --no-print-directory COVERAGE= BUILD="$work/build" \
+    "$work/build/$(binary "$bench" "$variant")" >"$work/build.log" 2>&1; then
     echo "broken $id: does not build ($file:$line), see $work/build.log" >"$work/result"
     return
   fi
-  run_test "$work" "$test"
-  local outcome=$?
-  if [ "$outcome" -eq 2 ]; then
-    echo "undecided $id: a wall-clock limit ended a test, which is no kill ($file:$line)" >"$work/result"
-  elif [ "$outcome" -eq 0 ]; then
-    uncaught "$work" "$id" "survived $id: $file:$line ($test)"
-  else
-    echo "killed $id: by $test$(grep -m 1 -E '^FAIL ' "$work/test.log" | sed 's/^FAIL / (/; s/$/)/')" \
-      >"$work/result"
-    rm -rf "$work/build"
-  fi
+  case $(run_case "$work/src" "$work/build" "$test" "$work/test.log") in
+    killed)
+      echo "killed $id: by $test ($(check_line "$work/test.log"))" >"$work/result"
+      rm -rf "$work/build"
+      ;;
+    pass) uncaught "$work" "$id" "survived $id: $file:$line ($test)" ;;
+    hang) echo "undecided $id: a wall-clock limit ended $test, which is no kill ($file:$line)" >"$work/result" ;;
+    *) echo "undecided $id: $test ended without a failed check ($file:$line), see $work/test.log" >"$work/result" ;;
+  esac
 }
 
 # Runs the equivalence proofs of a row (dv/mutants/eqy/ID.sby, ID.eqy, ID_*.sby and ID_*.eqy) in a
@@ -143,64 +231,72 @@ run_proof() {
   fi
 }
 
-# True when the log has a FAIL line other than a wall-clock time-out. One awk pass reads the whole
-# file, because a grep that stops at its first match can kill the writer of a pipe, and under
-# pipefail such a pipe is false.
-real_failure() {
-  awk '/^FAIL / && !/wall-clock limit/ { found = 1 } END { exit !found }' "$1"
-}
-
-# Runs one test target of a mutant copy. The top-level suite stops at the first failing test, since
-# one failure is a kill, and its known failures never count as one.
-run_test() {
-  local work=$1 test=$2
-  if [ "$test" != top-small ]; then
-    make -C "$work/src" --no-print-directory BUILD="$work/build" ${quick[$test]} "test-$test" \
-      >"$work/test.log" 2>&1 || return 1
-    return 0
-  fi
-  mkdir -p "$work/build/top-logs"
-  (cd "$work/src" && exec "$work/build/top/small/Vtmb_harness_top" --build small \
-    --suite dv/tests/cases/top_ci.txt --known dv/tests/cases/known_failing.txt --jobs "$top_jobs" \
-    --timeout 900 --openocd-dir "$work/src/dv/openocd" --log-dir "$work/build/top-logs") \
-    >"$work/test.log" 2>&1 &
-  local runner=$!
-  # A wall-clock time-out is no kill; the cycle watchdog's failure is one
-  while kill -0 "$runner" 2>/dev/null; do
-    if real_failure "$work/test.log"; then
-      pkill -TERM -P "$runner" 2>/dev/null
-      kill -TERM "$runner" 2>/dev/null
-      wait "$runner" 2>/dev/null
-      return 1
-    fi
-    sleep 1
-  done
-  wait "$runner"
-  local status=$?
-  if real_failure "$work/test.log"; then
-    return 1
-  elif grep -q -E '^FAIL ' "$work/test.log"; then
-    return 2
-  fi
-  return $status
-}
-
+# ROWS
 mkdir -p "$build"
 selected=()
-skipped=0
+rows=()
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   if [ ${#only[@]} -gt 0 ] && [[ " ${only[*]} " != *" $id "* ]]; then continue; fi
-  if [[ " $units " != *" $unit "* ]]; then
-    skipped=$((skipped + 1))
-    continue
-  fi
   selected+=("$id")
-  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
 done <"$table"
+
+# UNMUTATED RUNS
+# Each bench that a row names is built once from the unmutated sources, and each named test runs
+# once on it. A row whose test does not pass here is never counted killed.
+reference=$build/unmutated
+copy_sources "$reference/src"
+tests=()
+targets=()
+for row in "${rows[@]}"; do
+  test=${row##*$'\t'}
+  [ "$test" = eqy ] && continue
+  valid_test "$test" || continue
+  [[ " ${tests[*]} " == *" $test "* ]] && continue
+  tests+=("$test")
+  IFS=: read -r bench variant name seed <<<"$test"
+  target=$reference/build/$(binary "$bench" "$variant")
+  [[ " ${targets[*]} " == *" $target "* ]] || targets+=("$target")
+done
+if [ ${#targets[@]} -gt 0 ]; then
+  if ! make -C "$reference/src" --no-print-directory -k -j "$jobs" COVERAGE= BUILD="$reference/build" \
+    "${targets[@]}" >"$reference/build.log" 2>&1; then
+    echo "unmutated build failed, see $reference/build.log"
+    tail -n 20 "$reference/build.log"
+  fi
+fi
+for test in "${tests[@]}"; do
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+  (
+    IFS=: read -r bench variant name seed <<<"$test"
+    if [ -x "$reference/build/$(binary "$bench" "$variant")" ]; then
+      run_case "$reference/src" "$reference/build" "$test" "$reference/$test.log" >"$reference/$test.outcome"
+    else
+      echo "not built" >"$reference/$test.outcome"
+    fi
+  ) &
+done
+wait
+for test in "${tests[@]}"; do
+  echo "unmutated $test: $(cat "$reference/$test.outcome")"
+done
+times >"$reference/times"
+echo "unmutated builds and runs: $(processor_seconds "$reference/times") s processor"
+
+# MUTANT RUNS
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new test <<<"$row"
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+  (
+    rm -rf "$build/$id"
+    run_one "$id" "$file" "$line" "$old" "$new" "$test"
+    times >"$build/$id/times"
+  ) &
+done
 wait
 
+# RESULTS
 killed=0
 proved=0
 waived=0
@@ -208,6 +304,9 @@ failed=0
 for id in "${selected[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "broken $id: no result")
   echo "$result"
+  seconds=$(processor_seconds "$build/$id/times")
+  elaboration=$(processor_seconds "$build/$id/elab.times")
+  echo "  $id: ${seconds:-?} s processor, ${elaboration:-?} s of it for the copy and elaboration"
   case "$result" in
     killed*) killed=$((killed + 1)) ;;
     "proved equivalent"*) proved=$((proved + 1)) ;;
@@ -215,7 +314,7 @@ for id in "${selected[@]}"; do
     *) failed=$((failed + 1)) ;;
   esac
 done
-echo "mutants not run, their unit waits for its tests: $skipped"
+
 # The failures again at the end, where a truncated log still shows them
 for id in "${selected[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "broken $id: no result")
@@ -229,6 +328,7 @@ for id in "${selected[@]}"; do
       ;;
   esac
 done
+
 # The whole table allows two waivers
 waiver_rows=0
 [ -f "$waivers" ] && waiver_rows=$(grep -c -v '^id'$'\t' "$waivers")
