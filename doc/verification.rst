@@ -356,13 +356,228 @@ The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults on lines dra
 ``scripts/mutants_draw.sh``, half in control logic, each with the old and new text and the test that
 must catch it. Rows were drawn in two sets, the second across the redundancy analysis, repair chain,
 fuse port, scan unit, ring router, wrapper and fail capture, and each set was committed before its
-first run. ``scripts/mutants_run.sh`` applies each row to a copy of the sources, which slang and the
-synthesis read must first elaborate for both builds. A copy that either refuses does not build, and a
-build error is no kill, nor is a wall-clock limit or a known failure. The top-level suite stops at its
-first failing test. A row whose test is ``eqy`` runs its proofs in ``dv/mutants/eqy`` (a SymbiYosys
-miter of the original against the mutant copy from reset, every output and register compared, closed
-by induction) and counts as proved equivalent only when every proof passes. CI runs every row of the
-table and prints the number killed, proved equivalent, waived and failed.
+first run.
+
+A row's test is one case on one seed, written ``BENCH:BUILD:CASE:SEED``. It is either a case of a
+unit bench (the RA bench takes its number of fault maps as the case) or one top-level test in the
+small build's harness (``top``). Each row runs the cheapest killing test that we found. Candidate
+cases of the row's bench, or top-level tests for units that have no bench of their own, were run on
+the mutant copy, cheapest first as far as their processor time on the unmutated design was known,
+and the first that failed a check was kept. Not every case was tried, so a cheaper one may exist.
+The array rows run top-level tests rather than the slice bench, because one build of the slice bench
+takes about 580 s of processor time against about 35 s for a mutant build of the small harness. M29
+is the exception: no top-level test that we tried kills it, and the slice bench does.
+A newly drawn row names only its bench and fails until a case is chosen for it.
+
+``scripts/mutants_run.sh`` runs the table:
+
+- It first builds every binary that a row names from an unmutated copy of the sources and runs every
+  named test on it once. The log shows each outcome, and a row whose test does not pass there fails.
+- Each row gets its own copy with the line changed. Slang and the synthesis read must elaborate the
+  copy in both builds, whichever build its test uses, because a row must never count as killed in
+  one build while the other refuses it. A copy that either refuses does not build. This check costs
+  about 6 s of processor time per row (slang 0.5 s and 1.3 s, the synthesis read 0.8 s and 3.3 s, for
+  the small and the large build).
+- The copy builds only the one binary its test runs. The builds go through ccache (the runner sets it
+  up when ``OBJCACHE`` is not set), so a copy compiles again only the files that its line changes.
+- A kill is a FAIL or ERROR line of the bench or harness, or a failed assertion of a bound checker.
+  The cycle watchdogs report through these lines. A build error is no kill, nor is the wall-clock
+  limit of a test (``MUTANT_CASE_LIMIT``, 900 s), a known failure, or a test that ends without a
+  failed check.
+- A row whose test is ``eqy`` runs its proofs in ``dv/mutants/eqy`` (a SymbiYosys miter of the
+  original against the mutant copy from reset, every output and register compared, closed by
+  induction) and counts as proved equivalent only when every proof passes.
+
+The runner takes ``MUTANT_JOBS`` rows at a time, one per core by default, and prints for each row
+its outcome and processor time, and the number killed, proved equivalent, waived and failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - unit
+     - test
+     - outcome
+   * - M01
+     - ingress
+     - ``framer:small:scan_header_fail:1``
+     - killed, scan header-time checks: statuses seen differ from the expected ones
+   * - M02
+     - root
+     - ``root:inject:inject:1``
+     - killed, checker: tmb_inject: multicast with an empty node mask
+   * - M03
+     - root
+     - ``top:small:tap_idcode:1``
+     - killed, checker: tmb_ring_router: response credits above the downstream buffer
+   * - M04
+     - ingress
+     - ``framer:small:hunt:1``
+     - killed, [parallel cycle 200004] watchdog: drain did not finish
+   * - M05
+     - root
+     - ``root:small:root:1``
+     - killed, checker: tmb_power_sched: weight in use 68 and grant in flight 68 above budget 135
+   * - M06
+     - root
+     - ``top:small:smoke_parallel:1``
+     - killed, checker: tmb_merge: merged answer header disagrees with its parts
+   * - M07
+     - root
+     - ``top:small:smoke:2``
+     - killed, checker: tmb_egress: port 0 buffer and reservations exceed its size
+   * - M08
+     - ingress
+     - ``framer:small:hunt:1``
+     - killed, checker: tmb_framer: packet start flag out of place
+   * - M09
+     - tap
+     - ``eqy``
+     - proved equivalent
+   * - M11
+     - array
+     - ``top:small:tap_idcode:1``
+     - killed, checker: tmb_mem_wrap: test operation while not active
+   * - M12
+     - fail
+     - ``top:small:bp1_data_stop:1``
+     - killed, READ_STATUS of node 3 slot 3 stopped with cause 0 at element 1 op 0 row 23, a cause the model does not allow
+   * - M15
+     - common
+     - ``tap:fifo:fifo:1``
+     - killed, checker: tmb_async_fifo: read gray pointer out of step while running
+   * - M16
+     - node
+     - ``top:small:smoke:2``
+     - killed, checker: node controller: scan-class command without scan hold
+   * - M17
+     - node
+     - ``top:small:smoke:2``
+     - killed, parallel response to CLEAR_STATUS seq=28 len=0 status=OK route=0c000200 differs from the model
+   * - M18
+     - root
+     - ``top:small:smoke:2``
+     - killed, no parallel response to NOP seq 4 within 60000 cycles
+   * - M19
+     - common
+     - ``tap:fifo:fifo:1``
+     - killed, checker: tmb_async_fifo: read side flags disagree with its state
+   * - M20
+     - node
+     - ``eqy``
+     - proved equivalent
+   * - M22
+     - ingress
+     - ``framer:small:crc_errors:1``
+     - killed, checker: tmb_framer: cut-through packet open outside its payload
+   * - M23
+     - root
+     - ``top:small:smoke_parallel:1``
+     - killed, no response to NOP seq=0 node=0 slots=0x0 length=0
+   * - M24
+     - node
+     - ``top:small:smoke:2``
+     - killed, READ_STATUS of node 3 slot 3 has failed set where the model has no fail
+   * - M25
+     - node
+     - ``eqy``
+     - proved equivalent
+   * - M27
+     - node
+     - ``top:small:smoke_parallel:1``
+     - killed, NOP flag and count words 0x0 0x3FA00ECB, expected zero (no slots)
+   * - M28
+     - ingress
+     - ``framer:small:hunt:1``
+     - killed, checker: tmb_framer: packet word 0 differs from the reference parse
+   * - M29
+     - array
+     - ``slice:large:all:1``
+     - killed, slice ``functional_across_reset``: functional read of row 36 in the reset returns wrong data
+   * - M30
+     - root
+     - ``top:small:smoke:2``
+     - killed, checker: tmb_merge: response packets interleaved at the egress
+   * - M31
+     - array
+     - ``top:small:functional_repaired:2``
+     - killed, checker: tmb_mem_wrap: functional request reached the RAM while the test is active
+   * - M32
+     - fail
+     - ``top:small:march_orders:1``
+     - killed, checker: fail capture: dropped counter differs from the lost records
+   * - M34
+     - fabric
+     - ``router:small:latency:1``
+     - killed, checker: tmb_ring_router: output active right after reset
+   * - M35
+     - array
+     - ``eqy``
+     - proved equivalent
+   * - M36
+     - repair
+     - ``repair:small:repair:1``
+     - killed, boot restores the repairs
+   * - M37
+     - fabric
+     - ``router:small:scan_hold:1``
+     - killed, checker: tmb_ring_router: scan tail 1 sent on before the scan unit accepted it
+   * - M38
+     - repair
+     - ``repair:small:repair:1``
+     - killed, blank fuses boot within 20,000 clocks
+   * - M39
+     - fabric
+     - ``router:small:scan_hold:1``
+     - killed, checker: tmb_ring_router: scan tail 1 sent on before the scan unit accepted it
+   * - M41
+     - fabric
+     - ``router:small:latency:1``
+     - killed, checker: tmb_ring_router: passing response word held 805 clocks
+   * - M42
+     - array
+     - ``top:small:smoke:2``
+     - killed, READ_STATUS of node 3 slot 3 has failed set where the model has no fail
+   * - M43
+     - ra
+     - ``ra:small:20:1``
+     - killed, slot 0 width 32 depth 64 cells 5 result 2: more spares than the fewest
+   * - M44
+     - fabric
+     - ``router:small:latency:1``
+     - killed, checker: tmb_ring_buffer: more packets held than entries
+   * - M45
+     - repair
+     - ``repair:small:repair:1``
+     - killed, a signature of more than 32 words is FUSE_ERROR and programs nothing
+   * - M46
+     - array
+     - ``top:small:smoke:2``
+     - killed, READ_STATUS of node 3 slot 3 has failed set where the model has no fail
+   * - M47
+     - fabric
+     - ``router:small:tp_response:1``
+     - killed, checker: tmb_ring_router: first flag out of place on stream 1
+   * - M48
+     - array
+     - ``top:small:functional_repaired:2``
+     - killed, functional read of row 105: 000000001111011100010110, written 000000001111011100010100
+   * - M49
+     - scan
+     - ``scan:small:verdicts:1``
+     - killed, cycle 6: unexpected capture pulse
+   * - M50
+     - repair
+     - ``repair:small:repair:1``
+     - killed, CHAIN_CAPTURE returns the CRC of the active registers
+   * - M51
+     - root
+     - ``root:small:root:1``
+     - waived
+   * - M52
+     - fabric
+     - ``router:small:latency:1``
+     - waived
 
 - Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
   anything reads it.
@@ -372,10 +587,20 @@ table and prints the number killed, proved equivalent, waived and failed.
   the pick was rewritten, and M52 negates the router's check on its response buffer size, as M40
   did. Both still fail elaboration in every build, so no test or proof can take them, and the runner
   counts such a row only when the waiver table names it.
-- Every other row is killed by its test.
 - Rows whose line is gone (M10, M21, M33) and rows that no build reads (M13 and M14, where slang
   does not parse the doubled negation of ``if (!!trst_n)``) are out of the table. M13 and M14 were
   killed in the runs before the runner checked that slang reads each copy.
+
+The last ``make mutants`` ran on 8 cores shared with other work, with ``MUTANT_JOBS=4`` and the
+compiler cache empty at the start. Its 45 rows gave 39 killed, 4 proved
+equivalent, 2 waived and 0 failed, in 2,080 s of wall time and 3,157 s of
+processor time. The unmutated builds and runs took 1,468 s of it, about 580 s of which is the build
+of the slice bench that M29 alone needs, because the slice bench's ``functional_across_reset`` case is
+the only test found that kills it. Each row spends about 6 s on its copy and elaboration. Most rows on a
+top-level test take 35 to 55 s in all, nearly all of it in the rebuild of the harness, but M23 and
+M24 take about 200 s, because their change reaches many of the harness's compiled files. A
+unit-bench row takes 10 to 35 s, except M38 (75 s), whose repair case runs to its watchdog, and M29
+(103 s) on the slice bench. This is above the 1,800 s we aim at for the stage.
 
 Sign-off simulation
 -------------------
