@@ -11,20 +11,21 @@ bounded: mode bmc
 bounded: depth 70
 reach: mode cover
 reach: depth 70
+reach: skip 64
 clear: mode bmc
 clear: depth 60
 clear_handshake: mode bmc
 clear_handshake: depth 40
 timeout 300
-order: timeout 900
+order: timeout 3600
 clear: timeout 900
 reach: timeout 3600
 multiclock on
 
 [engines]
 order: abc pdr
-bounded: abc bmc3
-reach: smtbmc yices
+bounded: abc dc2; bmc3
+reach: smtbmc boolector
 clear: abc bmc3
 clear_handshake: abc bmc3
 

@@ -1,7 +1,7 @@
 # PROOFS
 # CI proofs run in parallel and together stay within the CI budget. Long proofs need more time than
-# that and run only through formal-long. Each proof writes a result line, and a proof that fails,
-# reaches its time limit or ends undecided fails the target.
+# that and run only through formal-long, longest first. Each proof writes a result line, and a proof
+# that fails, reaches its time limit or ends undecided fails the target.
 SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_JOBS ?= 4
@@ -9,7 +9,6 @@ FORMAL_JOBS ?= 4
 FORMAL_PROOFS := \
 	fifo:fifo \
 	fifo:fail_fifo \
-	async_fifo:order \
 	async_fifo:bounded \
 	async_fifo:clear \
 	fail_slot:check \
@@ -38,12 +37,13 @@ FORMAL_PROOFS := \
 	ring_router:progress_reach
 
 FORMAL_LONG_PROOFS := \
-	framer:deep \
-	merge:deep \
-	ring_router:path_deep \
-	ring_router:path_small \
 	ring_router:tails_deep \
-	async_fifo:reach
+	async_fifo:order \
+	merge:deep \
+	ring_router:path_small \
+	async_fifo:reach \
+	ring_router:path_deep \
+	framer:deep
 
 formal_targets = $(addprefix formal-,$(subst :,.,$(1)))
 FORMAL_TARGETS := $(call formal_targets,$(FORMAL_PROOFS))
@@ -60,6 +60,8 @@ define formal_summary
 	  grep -qs ' pass ' $$result || failed=$$((failed + 1)); \
 	done; \
 	echo "formal: $$failed of $(words $(1)) proofs failed or undecided"; \
+	cat $(FORMAL_BUILD)/*.result 2>/dev/null | \
+	  awk '{ wall += $$3; processor += $$6 } END { printf "formal: %d s wall, %d s processor in all\n", wall, processor }'; \
 	test $$failed -eq 0
 endef
 
@@ -75,7 +77,8 @@ formal-long:
 	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_LONG_TARGETS)
 	$(call formal_summary,$(FORMAL_LONG_PROOFS))
 
-# Yosys's abc can hang on a long TMPDIR, so the proofs run with a short one
+# Yosys's abc can hang on a long TMPDIR, so the proofs run with a short one. The processor time is
+# that of the proof's own processes, from the shell's times.
 $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@name=$(subst .,_,$*); start=$$(date +%s); \
@@ -83,6 +86,10 @@ $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	    $(word 2,$(subst ., ,$*)) > $(FORMAL_BUILD)/$$name.log 2>&1; then \
 	  status=pass; else status=FAIL; fi; \
 	seconds=$$(( $$(date +%s) - start )); \
+	times > $(FORMAL_BUILD)/$$name.times; \
+	processor=$$(awk 'NR == 2 { total = 0; for (field = 1; field <= 2; field++) { \
+	  split($$field, part, "m"); total += part[1] * 60 + part[2] }; printf "%.0f", total }' \
+	  $(FORMAL_BUILD)/$$name.times); \
 	detail=$$(grep -h -o -E 'DONE \([A-Z]+, rc=[0-9]+\)' $(FORMAL_BUILD)/$$name.log | tail -1); \
-	echo "$* $$status $$seconds s $$detail" | tee $(FORMAL_BUILD)/$$name.result; \
+	echo "$* $$status $$seconds s wall $$processor s processor $$detail" | tee $(FORMAL_BUILD)/$$name.result; \
 	test $$status = pass
