@@ -39,6 +39,8 @@ FORMAL_PROOFS := \
 FORMAL_LONG_PROOFS := \
 	ring_router:tails_deep \
 	async_fifo:order \
+	async_fifo:clear_deep \
+	async_fifo:clear_reach \
 	merge:deep \
 	ring_router:path_small \
 	async_fifo:reach \
