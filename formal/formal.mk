@@ -80,7 +80,8 @@ formal-long:
 	$(call formal_summary,$(FORMAL_LONG_PROOFS))
 
 # Yosys's abc can hang on a long TMPDIR, so the proofs run with a short one. The processor time is
-# that of the proof's own processes, from the shell's times.
+# that of the proof's own processes, from the shell's times. A solver killed at the time limit is
+# then no longer a child of the proof, so its time can be missing from a proof that timed out.
 $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@name=$(subst .,_,$*); start=$$(date +%s); \

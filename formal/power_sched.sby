@@ -18,7 +18,7 @@ reach: depth 16
 budget: smtbmc yices
 grants: abc pdr
 wait: smtbmc yices
-reach: smtbmc yices
+reach: smtbmc boolector
 
 [script]
 budget: read_slang tmb_pkg.sv tmb_build_pkg.sv tmb_power_sched.sv tmb_power_sched_props.sv --top tmb_power_sched_props -G CHECK=0
