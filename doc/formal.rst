@@ -12,17 +12,19 @@ the properties as immediate assertions. The bound checkers hold the same propert
 assertions, so simulation checks them too (see Simulation below).
 
 CI runs every proof except ``framer:deep``, ``merge:deep``, ``ring_router:path_deep``,
-``ring_router:path_small``, ``ring_router:tails_deep`` and ``async_fifo:reach``, which need more than
-the CI budget and run only in ``make formal-long``. ``make formal`` runs the CI list in parallel
-(``FORMAL_JOBS`` at a time, 4 by default). On 8 cores or more CI runs the proofs one at a time on a
-core beside the tests, where the whole list took 937 s. ``make formal-long`` runs the long list. Each
-proof prints one result line with its run time and fails if it fails, reaches its time limit or ends
-undecided. The limit is 300 s for every CI proof but ``async_fifo:order`` and ``async_fifo:clear``
-(900 s, which took 221 s and 255 s beside the tests), 1800 s for ``framer:deep``, ``merge:deep``,
-``ring_router:path_deep`` and ``ring_router:path_small``, and 3600 s for ``ring_router:tails_deep``
-and ``async_fifo:reach``. A bounded proof passes only to its
-stated depth. A single proof runs as ``make formal-<file>.<task>`` (for example
-``make formal-fifo.fail_fifo``), with its work folder and log under ``$(BUILD)/formal``.
+``ring_router:path_small``, ``ring_router:tails_deep``, ``async_fifo:order``,
+``async_fifo:clear_deep``, ``async_fifo:clear_reach`` and ``async_fifo:reach``, which need more than
+the CI budget and run only in ``make formal-long``. A full or deeper proof leaves CI only where a
+bounded proof of the same properties stays in it, at the depth given in the Proofs table. ``make
+formal`` runs the CI list in parallel (``FORMAL_JOBS`` at a time, 4 by default). On 8 cores or more
+CI runs the proofs one at a time on a core beside the tests. ``make formal-long`` runs the long
+list, longest first. Each proof prints one result line with its wall and processor time and fails if
+it fails, reaches its time limit or ends undecided, and the target ends with the sum of both times
+over its list. The limit is 300 s for every CI proof but ``async_fifo:clear`` (900 s), 1800 s for
+``framer:deep``, ``merge:deep``, ``ring_router:path_deep`` and ``ring_router:path_small``, and 3600
+s for the other proofs of the long list. A bounded proof passes only to its stated depth. A single
+proof runs as ``make formal-<file>.<task>`` (for example ``make formal-fifo.fail_fifo``), with its
+work folder and log under ``$(BUILD)/formal``.
 
 Method
 ------
@@ -92,7 +94,11 @@ Method
   different XOR networks badly, and with the word form the deep proof no longer has to.
 - The asynchronous FIFO proof runs both clocks as free inputs (``multiclock on``), so every
   interleaving of edges is covered. Its depth counts global steps, and an edge takes at least two
-  steps, so depth 60 is about 30 edges of each clock.
+  steps, so depth 70 is about 35 edges of each clock. Its two covers are searched only from a set
+  step on (the ``skip`` option), step 64 for ``async_fifo:reach`` and step 40 for
+  ``async_fifo:clear_reach``, because the solver spends most of its time showing that the earlier
+  steps cannot reach them. A trace found there still starts at reset. The steps before the set step
+  are not searched, so the step reported is the shortest only from the set step on.
 - A full proof needs an invariant that induction can close. Where the solver does not find one by
   itself, the wrapper states it as extra assertions, which are proved with the properties, so they
   add no assumption. The async FIFO wrapper states that each side's copies of the other side's
@@ -290,7 +296,7 @@ Proofs
      - as above
      - A watched array is granted after waiting 5 clocks or more behind releases, so the wait proof
        is not vacuous.
-     - smtbmc yices, cover
+     - smtbmc boolector, cover
      - cover, 16 clocks
    * - ``fifo:fifo``
      - tmb_fifo (4 words of 4 bits)
@@ -312,140 +318,261 @@ Proofs
      - full
    * - ``async_fifo:bounded``
      - tmb_async_fifo (as above)
-     - The same properties to a fixed depth, as a quick check beside the full proof.
-     - abc bmc3, multiclock
-     - bounded, 60 global steps
+     - The same properties to a fixed depth. This is the CI proof of the order properties, and the
+       full proof runs in the long list.
+     - abc bmc3 after dc2, multiclock
+     - bounded, 70 global steps
    * - ``async_fifo:reach``
      - tmb_async_fifo (as above)
      - The tracked word and two later words can be read within the bounded depth, so the bounded
        proof is not vacuous.
-     - smtbmc yices, cover
+     - smtbmc boolector, cover from step 64
+     - cover, 70 global steps
+   * - ``async_fifo:clear``
+     - tmb_async_fifo (4 words of 3 bits, two-stage synchronizers), resets and flushes of either
+       side at any clock
+     - Every word read was written, none is read twice or out of order, and the tracked word is
+       never skipped unless a clear came after its push or the read side was clearing when it was
+       pushed. A side starts to run only when the peer's pointer is zero.
+     - abc bmc3, multiclock
+     - bounded, 52 global steps
+   * - ``async_fifo:clear_deep``
+     - as above
+     - The same properties deeper.
+     - abc bmc3, multiclock
+     - bounded, 60 global steps
+   * - ``async_fifo:clear_reach``
+     - as above
+     - The tracked word is read, a clear follows, and a word written after the clear is read, so
+       the clear proofs see traffic on both sides of a clear.
+     - smtbmc boolector, cover from step 40
      - cover, 60 global steps
+   * - ``async_fifo:clear_handshake``
+     - as above
+     - Every acknowledge that ends the second request of a clear, or lets a side run, answers a
+       request seen after the latest clear began.
+     - abc bmc3, multiclock
+     - bounded, 40 global steps, in neither list (see Deep and undecided proofs)
 
 Results
 -------
 
-Run times were measured on a shared 8-core machine while many other jobs ran, so they are only a
-guide. The new proofs' times below are from runs with at most one other proof beside them. The
-earlier CI list of 18 proofs took 288 s of wall time with two proofs at a time (``FORMAL_JOBS=2``),
-and its longest proof, ``async_fifo:order``, took 99 s when it ran alone. On this revision the CI
-list, at 27 proofs before ``ring_router:path_small_reach`` joined it, took 603 s with two at a time
-and a load average near 25 on the 8 cores. In that run ``async_fifo:order`` reached its 300 s limit
-(204 s in the earlier run), ``ring_router:tails`` failed as described under Limits, and every other
-proof passed, the slowest being ``power_sched:reach`` (168 s), ``fail_slot:check`` (159 s) and
-``merge:reach`` (97 s). In CI, with 8 proofs at a time, the wall time is set by the slowest proof.
-The long list passed on this revision, with its four proofs before ``ring_router:path_small`` joined
-it, in 1291 s of wall time with two at a time.
+The figures below are from one run of each list on this revision, on a shared 8-core machine with a
+load average between 40 and 49 from other jobs: ``make formal FORMAL_JOBS=1`` for the CI list and
+``make formal-long FORMAL_JOBS=3`` for the long list. Under that load a proof's wall time was about
+three times its processor time, so proofs that finish well within their wall-clock limit on a
+machine with a core to spare can reach it. Processor time is the better guide to the cost in CI.
+
+The CI list of 28 proofs took 2,275 s of wall time and 658 s of processor time in all (the shell's
+times of the whole make). Before ``async_fifo:order`` left it and ``async_fifo:clear`` became
+shallower, the list took 1,017 s of processor time in CI. Two proofs failed at their 300 s limit:
+``fail_slot:check`` after 88 s of processor time, and ``power_sched:reach`` while it checked step
+14, the step at which its cover was reached before. A solver stopped at the limit is killed, and
+its time can be missing from the count, so the 658 s leaves out most of ``power_sched:reach`` and
+the rest of both failed proofs. With fewer jobs beside them, these two proofs took 45 s and 81 s of
+wall time in earlier runs. After that run ``power_sched:reach`` moved from yices to boolector, and
+the table gives its own run (``make formal-power_sched.reach``), not the one in the list.
+
+The long list of 9 proofs ran three at a time in about 3,600 s of wall time, and its proofs took
+4,126 s of processor time in all. Two failed at their limits. ``ring_router:path_small`` was still
+in step 14 after 1,800 s, where it had passed depth 16 in 704 s on a lighter machine, and
+``ring_router:tails_deep`` was still in step 19 after 3,600 s, where it had passed depth 20 in 1,348
+s. The other seven passed. ``async_fifo:clear_handshake`` is in neither list and was not run.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
+     - List
      - Result
-     - Run time
+     - Wall
+     - Processor
    * - ``fifo:fifo``
+     - CI
      - proved
-     - 2 s
+     - 14 s
+     - 4 s
    * - ``fifo:fail_fifo``
+     - CI
      - proved
-     - 11 s
-   * - ``async_fifo:order``
-     - proved
-     - 204 s (99 s alone)
+     - 62 s
+     - 18 s
    * - ``async_fifo:bounded``
-     - passed to depth 60 global steps
-     - 15 s
-   * - ``async_fifo:reach``
-     - cover reached at step 46
-     - 680 s, and 792 s in the long list on this revision
+     - CI
+     - passed to 70 global steps
+     - 85 s
+     - 30 s
+   * - ``async_fifo:clear``
+     - CI
+     - passed to 52 global steps
+     - 242 s
+     - 71 s
    * - ``fail_slot:check``
-     - proved
-     - 45 s
+     - CI
+     - FAIL, reached its 300 s limit undecided
+     - 303 s
+     - 88 s
    * - ``fail_slot:bounded``
+     - CI
      - passed to depth 12
+     - 79 s
      - 28 s
    * - ``fail_slot:reach``
+     - CI
      - both covers reached, at steps 7 and 9
-     - 1 s
-   * - ``framer:check``
-     - passed to depth 10
-     - 24 s
-   * - ``framer:deep``
-     - passed to depth 12
-     - 160 s, and 106 s in the long list
-   * - ``framer:crc``
-     - proved
+     - 6 s
      - 2 s
+   * - ``framer:check``
+     - CI
+     - passed to depth 10
+     - 65 s
+     - 22 s
    * - ``framer:reach``
+     - CI
      - all three covers reached: scan start at step 8, aborted tail at step 9, command start at step
        10
-     - 17 s
-   * - ``merge:check``
-     - passed to depth 12
-     - 24 s
-   * - ``merge:deep``
-     - passed to depth 18
-     - 375 s earlier, 758 s in the long list on this revision under a heavy load
-   * - ``merge:reach``
-     - both covers reached, the full table at step 10 and the tracked answer at step 17
-     - 29 s
-   * - ``ring_router:credits``
-     - passed to depth 16
+     - 50 s
+     - 18 s
+   * - ``framer:crc``
+     - CI
+     - proved
      - 6 s
-   * - ``ring_router:full``
+     - 2 s
+   * - ``merge:check``
+     - CI
+     - passed to depth 12
+     - 128 s
+     - 42 s
+   * - ``merge:reach``
+     - CI
+     - both covers reached, the full table at step 10 and the tracked answer at step 17
+     - 257 s
+     - 85 s
+   * - ``power_sched:budget``
+     - CI
      - proved
-     - 3 s
+     - 83 s
+     - 29 s
+   * - ``power_sched:grants``
+     - CI
+     - proved
+     - 26 s
+     - 9 s
+   * - ``power_sched:wait``
+     - CI
+     - proved, bound 11 clocks
+     - 116 s
+     - 37 s
+   * - ``power_sched:reach``
+     - CI
+     - cover reached at step 14 (own run after the engine change, see above)
+     - 207 s
+     - 103 s
+   * - ``ring_router:credits``
+     - CI
+     - passed to depth 16
+     - 15 s
+     - 6 s
    * - ``ring_router:order``
+     - CI
      - proved
+     - 9 s
+     - 4 s
+   * - ``ring_router:full``
+     - CI
+     - proved
+     - 8 s
      - 3 s
    * - ``ring_router:reach``
+     - CI
      - both covers reached, at steps 6 and 7
-     - 2 s
-   * - ``ring_router:path``
-     - passed to depth 12
-     - 41 s
-   * - ``ring_router:path_deep``
-     - passed to depth 15
-     - 500 s, and 393 s in the long list
-   * - ``ring_router:path_small``
-     - passed to depth 16
-     - 704 s
-   * - ``ring_router:path_small_reach``
-     - all eight covers reached, every credit spent at step 10 and words after the wrap at step 13
+     - 9 s
      - 4 s
+   * - ``ring_router:path``
+     - CI
+     - passed to depth 12
+     - 96 s
+     - 39 s
    * - ``ring_router:path_reach``
-     - all five covers reached, at steps 7, 7, 8, 8 and 8
-     - 7 s
+     - CI
+     - all five covers reached, at steps 7, 7, 7, 8 and 8
+     - 13 s
+     - 6 s
+   * - ``ring_router:path_small_reach``
+     - CI
+     - all eight covers reached, every credit spent at step 10 and words after the wrap at step 13
+     - 20 s
+     - 8 s
    * - ``ring_router:tails``
-     - passes to 17 clocks (the router before the tail fix failed at step 7)
-     - 36 s beside the tests
-   * - ``ring_router:tails_deep``
-     - passes to 20 clocks
-     - 1,348 s
+     - CI
+     - passed to depth 17
+     - 254 s
+     - 88 s
    * - ``ring_router:stalls``
+     - CI
      - proved
-     - 6 s
+     - 8 s
+     - 4 s
    * - ``ring_router:stalls_reach``
+     - CI
      - all five covers reached, the local head's 4-clock wait at step 10
-     - 6 s
+     - 11 s
+     - 7 s
    * - ``ring_router:progress``
+     - CI
      - proved, bound 804 clocks
+     - 4 s
      - 2 s
    * - ``ring_router:progress_reach``
+     - CI
      - both covers reached, at steps 5 and 16
+     - 3 s
      - 2 s
-   * - ``power_sched:budget``
+   * - ``ring_router:tails_deep``
+     - long
+     - FAIL, reached its 3,600 s limit undecided at step 19 (steps up to 18 passed)
+     - 3,602 s
+     - 1,683 s
+   * - ``async_fifo:order``
+     - long
      - proved
-     - 25 s
-   * - ``power_sched:grants``
-     - proved
-     - 7 s
-   * - ``power_sched:wait``
-     - proved, bound 11 clocks
-     - 21 s
-   * - ``power_sched:reach``
-     - cover reached at step 14
-     - 81 s
+     - 757 s
+     - 235 s
+   * - ``async_fifo:clear_deep``
+     - long
+     - passed to 60 global steps
+     - 897 s
+     - 273 s
+   * - ``async_fifo:clear_reach``
+     - long
+     - cover reached at step 41, step 40 unreachable
+     - 192 s
+     - 64 s
+   * - ``merge:deep``
+     - long
+     - passed to depth 18
+     - 1,524 s
+     - 547 s
+   * - ``ring_router:path_small``
+     - long
+     - FAIL, reached its 1,800 s limit undecided at step 14 (steps up to 13 passed)
+     - 1,802 s
+     - 691 s
+   * - ``async_fifo:reach``
+     - long
+     - cover reached at step 66, steps 64 and 65 unreachable
+     - 252 s
+     - 133 s
+   * - ``ring_router:path_deep``
+     - long
+     - passed to depth 15
+     - 507 s
+     - 344 s
+   * - ``framer:deep``
+     - long
+     - passed to depth 12
+     - 278 s
+     - 156 s
 
 The depths matter for what each bounded proof can see. A command packet needs 10 clocks from reset
 before its first word can leave the framer, so ``framer:check`` at depth 10 checks scan packets and
@@ -517,6 +644,27 @@ the wrapper's count of parts to the table entry, the input buffer and the two pi
 fast on it, which sets its CI depth of 12. The async FIFO, power scheduler and ring router proofs
 that were undecided before close by the invariants described under Method.
 
+The async FIFO proofs grew when the clear handshake gained its second request round. The cover of
+``async_fifo:reach`` moved from step 46 to step 66, and smtbmc with yices reached only step 64 within
+3,600 s. With boolector, searching from step 64, steps 64 and 65 are shown unreachable and the cover
+is reached at step 66 (see Results). The same search with btormc took as long, and yices had not
+finished step 64 after 7 minutes. ``async_fifo:order`` reached its 900 s limit in a run of the CI
+list on the loaded machine, so it runs in the long list with a 3,600 s limit, and
+``async_fifo:bounded`` keeps the same properties in CI to 70 steps. Running ABC's dc2 before bmc3
+proves ``async_fifo:bounded`` to the same depth in 35 s of processor time where bmc3 alone took
+52 s, so CI uses it. For the order proof, dc2 or scorr before pdr had not finished after about
+2 minutes of processor time each, and k-induction with smtbmc failed its induction step at depth 6,
+so the wrapper's invariants are not inductive by themselves and pdr keeps the full proof. In
+``async_fifo:clear`` each step beyond 50 takes a third longer or more than the one before, and a run
+with dc2 before bmc3 had passed only step 56 after about 3 minutes of processor time. So the clear
+proof runs to 52 steps in CI and to 60 in the long list as ``async_fifo:clear_deep``.
+
+``power_sched:reach`` runs smtbmc with boolector. In the CI list on the loaded machine yices was
+still checking step 14 when the 300 s limit stopped it, and boolector, under the same load, reached
+the cover at step 14 in 181 s of wall time and 88 s of processor time. ``fail_slot:check`` with
+dc2 before pdr was proved in 93 s of processor time, but pdr alone was not run beside it to the
+end, so its engine is unchanged and it still fails at its limit on a machine this loaded.
+
 Limits
 ------
 
@@ -542,10 +690,12 @@ Limits
   select in the record word mux is replaced by free values, which can only add behaviour. The other
   half of the rule, that the sequencer issues a read in diagnosis mode only against a free slot, is
   checked in simulation by the march sequencer and fail capture checkers.
-- The async FIFO proof holds both sides in reset until each has seen a clock, then never resets or
-  flushes either side. Clearing from one side in mid-traffic is left to simulation, where the
-  crossing stress test runs it with a synchronizer model that resolves a late change at random.
-  In the proof, synchronizer flops sample exact values, so metastability is not modelled.
+- The async FIFO order proof holds both sides in reset until each has seen a clock, then never
+  resets or flushes either side. Resets and flushes of either side in mid-traffic are proved to
+  52 global steps in CI and 60 in the long list only (``async_fifo:clear``), and beyond that are
+  left to simulation, where the crossing stress test runs them with a synchronizer model that
+  resolves a late change at random. In the proofs, synchronizer flops sample exact values, so
+  metastability is not modelled.
 - Rank writes are free in the budget and grant proofs, so the pick order is not checked, only that
   every pick is safe. Budget refusal is covered only through the budget proof.
 - The ring router proofs cover the credit books on both channels, the order and loss of passing
