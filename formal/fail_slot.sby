@@ -13,7 +13,7 @@ timeout 300
 check: timeout 300
 
 [engines]
-check: abc pdr
+check: abc dc2; pdr
 bounded: smtbmc yices
 reach: smtbmc yices
 
