@@ -58,6 +58,10 @@ TEST_TARGETS :=
 # Benches whose runs take seconds compile their models without optimization, because the optimizer
 # spends minutes of processor time on the largest file of each coverage model
 BENCH_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Models that run for minutes compile their per-clock code at -O1 in place of Verilator's -Os. On the
+# coverage models that took about a quarter less compile time and ran a little faster.
+MODEL_OPT := -MAKEFLAGS OPT_FAST=-O1
 -include $(sort $(wildcard dv/tb/*/bench.mk))
 
 # The top-level suite is the longest target, so it starts first

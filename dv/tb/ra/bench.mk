@@ -10,7 +10,7 @@ RA_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/small/*.sv rtl/if/*.sv rtl/ra/* rtl/s
 
 $(RA_OUT)/sim/Vtb_ra: $(RA_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(COVERAGE_FLAGS) $(RA_FILES) $(abspath dv/tb/ra/tb_ra.cpp) \
+	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(RA_FILES) $(abspath dv/tb/ra/tb_ra.cpp) \
 	  --top-module tb_ra -Mdir $(@D) -o Vtb_ra > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 .PHONY: build-ra test-ra test-ra-long

@@ -28,7 +28,7 @@ endef
 
 $(SLICE_OUT)/sim/Vtb_slice: $(SLICE_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 $(COVERAGE_FLAGS) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) \
 	  $(SLICE_FILES) --top-module tb -Mdir $(@D) -o Vtb_slice > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
