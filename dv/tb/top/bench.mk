@@ -30,6 +30,9 @@ build-top-small: $(TOP_BUILD)/small/Vtmb_harness_top
 # code that runs once at start (Verilator's Slow files, with every coverage point's registration) is
 # compiled without optimization, which takes minutes off each build of the large model. The rest is
 # compiled at -O1 (MODEL_OPT).
+# Modules are kept apart (-fno-inline), so the instances of one module and shape share one copy of
+# their code. Flattened, the small coverage model came to 59 MB of C++ and the large one to 213 MB.
+# Kept apart, the small one comes to 34 MB, with the same coverage points and no slower tests.
 # Verilator would join its output files into one group per build job, and a single group of the large
 # model then held most of the build. The files are kept apart, so the compiler runs spread over every
 # core and a mutant copy recompiles only the files its change touches. The large model's clocked
@@ -42,7 +45,7 @@ TOP_SPLIT ?= --output-groups 0 --output-split-cfuncs 5000
 $(TOP_BUILD)/%/Vtmb_harness_top: $(TOP_DEPENDS) dv/tmb_dv_%.f
 	mkdir -p $(TOP_BUILD)/$*
 	MAKEFLAGS= $(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(if $(TOP_TRACE),--trace-fst) $(COVERAGE_FLAGS) $(TOP_SPLIT) \
-	  -MAKEFLAGS OPT_SLOW=-O0 $(MODEL_OPT) \
+	  -fno-inline -MAKEFLAGS OPT_SLOW=-O0 $(MODEL_OPT) \
 	  --top-module tmb_harness_top \
 	  -Mdir $(TOP_BUILD)/$* -f dv/tmb_dv_$*.f dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv $(TOP_SOURCES) \
 	  -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz
