@@ -43,12 +43,12 @@ endef
 
 $(TAP_OUT)/sim/fifo/Vtb_async_fifo: $(TAP_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(BENCH_OPT) $(COVERAGE_FLAGS) $(TAP_FIFO_FILES) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(TAP_FIFO_FILES) \
 	  --top-module tb_async_fifo -Mdir $(@D)
 
 $(TAP_OUT)/sim/any/Vtb_tap: $(TAP_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(BENCH_OPT) $(COVERAGE_FLAGS) $(TAP_FILES) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(TAP_FILES) \
 	  --top-module tb_tap -Mdir $(@D)
 
 .PHONY: test-tap
