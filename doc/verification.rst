@@ -141,9 +141,21 @@ in the long list:
 - ``scan_load_capture`` and ``scan_capture_after_load`` on 128 chains,
 - ``power_budget`` with 64 arrays under the large build's budget.
 
-Eight second seeds of the small build are in the long list too, because in the last full run the
-rest of the CI list reached every line, branch and cover point that they reached. Each of these tests
-keeps its first seed in CI.
+A test that runs on more than one seed keeps seed 1 in CI, and its other seeds run in the long list.
+These runs of the small build moved from CI to the long list:
+
+- seed 2 of ``repair_flow``, ``chain_return_damaged``, ``bp_data_remapped_row``,
+  ``scan_load_capture``, ``stop_multicast_end``, ``stop_in_pause``, ``core_reset_in_flight``,
+  ``power_budget``, ``multicast_overlap``, ``functional_repaired``, ``smoke`` and ``smoke_parallel``,
+- seed 5 of ``reset_tap_mid_packet`` and seed 3 of ``reset_core_mid_packet``,
+- seed 2 of ``tap_reset_reservation_wait``, ``reset_alone_first_cycle``, ``resync``,
+  ``core_reset_framer_states``, ``param_errors``, ``framer_gaps``, ``tap_reset_framer_states`` and
+  ``scan_capture_busy_nodes``, which moved earlier.
+
+We compared each moved run's coverage data with that of the CI list and the unit benches. The rest
+reached every line, branch and cover point of the small build that a moved run reached, with one
+exception. Seed 7 of ``tap_idcode`` alone reaches a failed check in the framer while both
+error-response slots are full, so it stays in CI.
 
 .. list-table::
    :header-rows: 1
@@ -377,6 +389,25 @@ table and prints the number killed, proved equivalent, waived and failed.
   does not parse the doubled negation of ``if (!!trst_n)``) are out of the table. M13 and M14 were
   killed in the runs before the runner checked that slang reads each copy.
 
+Continuous integration
+----------------------
+
+``.ci/run`` runs six stages: ``make lint``, ``make elab``, ``make test COVERAGE=1``,
+``make coverage-report``, ``make formal`` and ``make mutants``. Each stage prints its result, its
+wall time and the processor time of everything it ran. On a machine of 8 cores or more, lint, elab
+and the proofs run one after another on one core beside the tests, the coverage report follows the
+tests, and the mutants start once the tests and the proofs have ended. With fewer cores the stages
+run in turn, and so do the test targets.
+
+No bench model is built twice in a run. Each is built with coverage, and that one build serves both
+the tests and the report. The longer runs stay outside CI:
+
+- ``make test-top-long`` runs ``dv/tests/cases/top_long.txt``, the second and later seeds of
+  top-level tests and the large build's runs that CI leaves out,
+- ``make test-framer-long`` and ``make test-ra-long`` run the frame-lock and repair-rate targets at
+  their full counts,
+- ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
+
 Sign-off simulation
 -------------------
 
@@ -413,7 +444,8 @@ that run are missed, besides four that only tests of the long list aim at. The s
 and misses do not change when the moved seeds are left out.
 
 A bench that runs one build counts toward that build. The slice bench runs the array shapes of both
-builds and the TAP crossing stress bench reads no build constant, so their data counts toward both.
+builds, and the TAP and its crossing read no build constant, so the data of the slice bench and of
+the one TAP model counts toward both.
 Only files under ``rtl/`` count, without ``rtl/sva/``. A point is a source location (file, line,
 column and kind) with its count summed over every instance and parameter set of the module, so code
 counts as run when any instance ran it. We count the points as follows:
