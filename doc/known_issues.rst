@@ -8,28 +8,17 @@ data corruption or hang.
 Sign-off not complete
 ---------------------
 
-- ``make pnr`` lays out the small build whole. Its second run, on the RTL before the latest changes to
-  the fuse port, the repair controller, the injection and the node controller's split, met every
-  layout target: every net routed, no router DRC
-  violation, setup +836.53 ps at ``WC`` and +1,371.58 ps at ``BC``, hold +25.46 ps at ``WC`` and
-  +17.45 ps at ``BC``, and both equivalence jobs proved, so the routed netlist is equal to the RTL.
-  Its steps (layout, report and the two equivalence jobs) ran through their own make rules in one
-  build folder, and ``make pnr`` has not been run as one command. The first run missed setup at ``WC``
-  by 91.36 ps, because the core port delays then counted from the ideal clock at the port and the hold
-  repair padded the functional inputs by the clock's insertion delay. The constraints changed between
-  the two runs, as the timing notes describe. The change also drew the synthesized netlist anew, and
-  the repair controller's entry expansion, which then missed, now registers its words a clock ahead.
-  The layout has not been run on the current RTL.
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
-  The routed block keeps 29.09 ps of input hold and 30.49 ps of output hold at ``BC``, so the chip's
+  The routed block keeps 32.76 ps of input hold and 30.83 ps of output hold at ``BC``, so the chip's
   tree may bring the clock of the launching flops outside at most that much earlier than the reference
   leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
   and that bound has not been checked.
-- The proof of the synthesized netlist against the RTL took 1,283 s and 12.7 GB of memory. The same
-  job in the first run, with 4,000 s on a loaded machine, ended with no answer after its guide through
-  the synthesis stages passed its share of time, memory or disk. We did not find which, so the proof
-  can end open again on a busy machine, and ``make pnr`` then fails.
+- The proof of the synthesized netlist against the RTL took 355 s in the last ``make pnr`` and
+  1,283 s and 12.7 GB of memory in the run before. An earlier run ended with no answer after 4,000 s
+  on a loaded machine, when its guide through the synthesis stages passed its share of time, memory
+  or disk. We did not find which, so the proof can end open again on a busy machine, and
+  ``make pnr`` then fails.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
 - Gate-level simulation covers the small build only. The netlist of the current RTL from
@@ -58,16 +47,6 @@ Targets
   behind that capture, removes the stall only if every node has room to stage that load. The
   injection bench's ring model stages nothing and hangs with that rule (seeds 8, 10 and 12 of a trial
   run), so it was not adopted.
-- ``make synth-large`` misses 2,353 ps at the slow corner by 25.2 ps at 20 endpoints in the
-  redundancy intake, on the one-clock update of the summary from the intake's registered row, which
-  fans out to every row match of the table, and by 9.9 ps at 37 endpoints in the egress, from a
-  port's CRC register to its response buffer. ``make synth-small`` meets (131.1 ps). Neither missing
-  unit changed since runs in which it met, and synthesis's layout estimate meets the clock in both
-  builds (8 ps and 63 ps). The intake's syndrome decode already runs in two stages ahead of the
-  update, and the update is one read-modify-write so that back-to-back fails on one row or column
-  need no forwarding. Replicating the row register or splitting the row match across the second
-  decode stage has not been tried. A slack within about 300 ps of zero is not settled by one RTL
-  state, as the timing notes list per unit.
 - One ``.ci/run`` of the current lists on a clean clone, on 8 cores, took 162 s for lint, 1,375 s of
   wall time and 9,136 s of processor time for the test stage (5,287 checks passed), 1,296 s for the
   proofs beside it, and 1,274 s of wall time and about 4,670 s of processor time for the mutants
@@ -97,19 +76,28 @@ Proofs
   Command-channel progress is bounded only at the head of each copy (3 clocks forward, 6 local, on a
   fair link and node). Response-channel progress is a full proof, 804 clocks under the stated
   fairness. The merge table has no progress proof.
-- The asynchronous FIFO's proof under resets and flushes of either side is bounded to 60 global steps
-  (``async_fifo:clear``), which covers one clear with traffic before and after it (the shortest such
-  trace is 41 steps). An unbounded proof had no result after about 3 minutes, and the check that every
-  acknowledge that ends a clear answers a request seen after the clear began
-  (``async_fifo:clear_handshake``) did not finish to 40 steps in 300 s. A side held in reset, or whose
-  clock is stopped, holds the other side's clear, and that a clear always ends is checked only in
-  simulation. That the second request round of a clear is needed rests on counting the flops that can
-  hold an old acknowledge; a variant with one round was not refuted to depth 60.
-- ``make formal-long`` fails on ``async_fifo:reach``. Since the handshake gained its second round the
-  cover needs 66 steps, and the run reached step 64 in its 3,600 s limit. On the current RTL
-  ``framer:deep``, ``ring_router:path_deep``, ``ring_router:path_small`` and
-  ``ring_router:tails_deep`` passed, and a run of the merge table's deep proof by hand passed beyond
-  depth 18.
+- The asynchronous FIFO's proof under resets and flushes of either side is bounded to 52 global steps
+  in CI (``async_fifo:clear``) and 60 in the long list (``async_fifo:clear_deep``). Both cover one
+  clear with traffic before and after it, whose shortest trace is 41 steps (``async_fifo:clear_reach``,
+  searched from step 40 on). An unbounded proof had no result after about 3 minutes. The check that
+  every acknowledge that ends a clear answers a request seen after the clear began
+  (``async_fifo:clear_handshake``) did not finish to 40 steps in 300 s and is in neither list. A side
+  held in reset, or whose clock is stopped, holds the other side's clear, and that a clear always
+  ends is checked only in simulation. That the second request round of a clear is needed rests on
+  counting the flops that can hold an old acknowledge. A variant with one round was not refuted to
+  depth 60.
+- The full proof of the asynchronous FIFO's order (``async_fifo:order``) runs only in the long list,
+  because it came near its CI time limit on a loaded machine. CI keeps the same properties bounded to
+  70 global steps (``async_fifo:bounded``).
+- In the last ``make formal-long``, on the current RTL and a machine loaded about five times over,
+  ``ring_router:path_small`` reached its 1,800 s limit with step 14 undecided and
+  ``ring_router:tails_deep`` its 3,600 s limit with step 19 undecided, so the list failed. Both had
+  passed on the same RTL in an earlier run. The other seven proofs passed, among them
+  ``async_fifo:reach``, whose cover is now searched from step 64 and is reached at step 66.
+- In the last ``make formal`` on that loaded machine, ``fail_slot:check`` and
+  ``power_sched:reach`` reached their 300 s limits. Both now run on faster engines (abc's dc2 ahead of
+  pdr, and boolector) and passed alone in 247 s and 207 s of wall time on the same machine. The CI
+  list has not been run whole since the change.
 - The power scheduler's budget and wait proofs run on an 8-array proof build. The 16-array induction
   did not finish in 300 s, with either induction or abc pdr. Rank writes are free in the budget and
   grant proofs, so the pick order is checked only in simulation, and the wait bound holds for a lone
@@ -159,7 +147,8 @@ Tests
 - The full inbound TAP FIFO case (design-review case O5) is driven by the harness's own TAP driver,
   not by OpenOCD. OpenOCD is used for IDCODE, BYPASS and packet exchange.
 - The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,
-  against a target of 99%). Every miss needs a failing spare line.
+  against a target of 99%, ``make test-ra-long`` on the current RTL). Every miss needs a failing
+  spare line.
 - ``random_traffic`` and ``random_resets`` send node commands only to the sender's own half of the
   nodes, and block-wide root commands (chain, fuses, a budget change) only while both ports are
   quiet, because the model executes each request when it is sent and the order between the ports is
@@ -181,6 +170,21 @@ Tests
   while arrays wait, and STATUS bits 3 to 5 and 15:8 while they are non-zero. SCAN_CONFIG against
   staged scan data is exercised only by ``scan_resets``, which sends an unload setting right behind
   a load in MISR mode. A mode change while a packet shifts is not exercised.
+- These rules of the specification have no test either: the clock edges on which ``scan_out``,
+  ``fuse_data_in`` and ``fuse_busy`` are sampled (the harness's chain and fuse models answer at one
+  fixed timing), the clearing of the TAP FIFOs after a core reset waiting for TCK to run, READ_FAIL
+  of one array from both ports, root commands from both ports at once, and SET_BUDGET meeting a
+  grant or a release in progress (only the random ``power_budget`` test and the budget proof reach
+  it). Whether ``reset_alone_first_cycle`` checks the parallel port in every clock of a TAP reset
+  pulse has not been confirmed.
+- ``error_response_overtakes`` checks the order of error responses against a slower command on the
+  parallel port only. On the TAP port one word can take up to about 1,000 core clocks at the
+  harness's random TCK ratios, so an error packet cannot be made reliably faster than the command.
+  ``irq_lag`` checks the rise of ``irq_fail`` after a failing read only within a bound, because the
+  failed flag is not seen at the pins.
+- The pipeline model's case of a READ_FAIL command lost before the node and sent again with the same
+  sequence number, which must be answered DUPLICATE, has no top-level test. ``read_fail_lost`` drops
+  only responses and reads again with an acknowledge of zero.
 - The root's PARAM_ERROR for a payload on CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY and
   FUSE_BOOT cannot be reached from the ports, because their payload limit is zero and the header check
   answers HEADER_ERROR first. The root bench does not send such a packet either.
@@ -192,9 +196,16 @@ Weaknesses found by reading or by probes
   that goes to the park, still holds the scan data behind it while a SCAN_CAPTURE is held or parked.
   Only a TAP ring command is left in its framer, because only on the TAP port does the route word
   alone tell a ring command from scan data.
-- The injection's port holds have not been through synthesis. They are registered from the heads'
-  route words and the fence state, so the select path gains one register input per port, but
-  ``make synth`` has not run since they were added.
+- The egress checker's assertion that each CRC word written equals the CRC of the words written
+  before it uses the design's own CRC function, so it checks when the word is written and not the
+  polynomial, which the harness checks against zlib on every packet. It has not been shown to fail on
+  a planted fault.
+- Synthesis's estimate of the layout leaves 5 ps of the clock in the large build and 12 ps in the
+  small build (``make synth-large``, ``make synth-small``). The small build's layout meets the clock
+  with 756.80 ps at ``WC``, but the large build is not laid out.
+- The specification gives ``port_in_ready`` as low from the second rising edge of ``clk`` after
+  ``rst_n`` falls. The reset synchronizer sets its output asynchronously, so ready falls as soon as
+  ``rst_n`` falls, which is within that bound.
 - The functional read path from the RAM through the column steering to ``func_read_data`` has no
   register, which the tile's timing must allow for. The specification fixes the functional read
   latency.
@@ -203,8 +214,8 @@ Weaknesses found by reading or by probes
   are defined one clock after the first clock edge.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
-  On the current RTL every node controller endpoint has at least 495.5 ps of slack in the large build
-  and 663.0 ps in the small build (``make synth-large``, ``make synth-small``).
+  On the current RTL every node controller endpoint has at least 589.9 ps of slack in the large build
+  and 648.1 ps in the small build (``make synth-large``, ``make synth-small``).
 - The TAP's capture limits (a snapshot at most 12 rising TCK edges old, STATUS zero for at most 32
   edges after a reset ends) were derived by hand, allowing one edge for each synchronizer to settle.
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
