@@ -105,9 +105,9 @@ changes named in the note below the table and have not been measured again.
 
 | result | target | measured | make target |
 |---|---|---|---|
-| core clock at the slow corner, synthesis | 425 MHz (2,353 ps), no negative setup slack | small build met (+131.1 ps); large build missed by 25.2 ps in the redundancy intake and 9.9 ps in the egress (listed); layout estimates +63 ps and +8 ps | `make synth-small`, `make synth-large` |
-| layout of the small build whole, 2,353 ps and 20,000 ps at the slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | every net routed, 0 DRC violations, setup +836.53 ps (slow) and +1,371.58 ps (fast), hold +25.46 ps (slow) and +17.45 ps (fast), routed netlist proved equal to the RTL; earlier RTL, and the steps ran one by one (listed) | `make pnr` |
-| synthesized netlist of the small build | one top-level test passes, every control output known after reset from X | `smoke` and `diag_full_rate` pass, every control output known and boot done; earlier RTL | `make gate-small` |
+| core clock at the slow corner, synthesis | 425 MHz (2,353 ps), no negative setup slack | met in both builds: large +167.7 ps, small +80.8 ps, no negative slack; synthesis's layout estimates +5 ps and +12 ps | `make synth-large`, `make synth-small` |
+| layout of the small build whole, 2,353 ps and 20,000 ps at the slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | every net routed, 0 DRC violations, setup +756.80 ps (slow) and +1,367.38 ps (fast), hold +34.47 ps (slow) and +17.62 ps (fast), synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
+| synthesized netlist of the small build | one top-level test passes, every control output known after reset from X | `smoke` and `diag_full_rate` pass, every control output known and boot done 2,334 clocks after reset | `make gate-small` |
 | March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+29 in the raw view (diagnosis) and the repaired view (production), counted from the START packet's last word entering the port; earlier RTL, and the test's 10N+32 check passed in the last CI run | `make test-top` (`march_c_budget`) |
 | frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer-long` |
 | repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra-long` |
