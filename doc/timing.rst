@@ -96,8 +96,8 @@ The variable ``FLOW_HOME`` must name the flow folder of OpenROAD-flow-scripts, w
 platform. Results go to ``build/synth/<build>/`` and the target prints, for every unit, the number of
 setup endpoints, how many fail, the worst slack and the logic depth, start and end of the worst path,
 followed by the cell count of the build. ``make synth`` fails when either build misses setup. The large
-build takes about six and a half minutes on four threads and 3.4 GB of memory, the small one a little
-over a minute, so we synthesize the large build whole and need no runs per unit.
+build takes about 700 s of processor time and 4.6 GB of memory at its peak, and the small one about
+230 s and 1.5 GB, so we synthesize the large build whole and need no runs per unit.
 
 An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``tmb_top`` and
 ``tmb_node`` themselves are counted as glue. Two slack figures come out of a run:
@@ -108,8 +108,8 @@ An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``t
 - The synthesis tool also estimates the layout (wire lengths, the clock tree and the buffers that layout
   adds) and synthesizes against that. It gives one slack for the whole build.
 
-We sign off the RTL on the unit table, because the estimate leaves little margin (8 ps in the large
-build and 63 ps in the small one) and cannot show which unit is short.
+We sign off the RTL on the unit table, because the estimate leaves little margin (5 ps in the large
+build and 12 ps in the small one) and cannot show which unit is short.
 
 RAM macros
 ----------
@@ -159,10 +159,10 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from one run of ``make synth-large`` and one of ``make synth-small`` on the
-current RTL, with two threads and the macro mapping in the RAM wrappers. Slacks are in ps, from the
-unit table. The redundancy analysis has no instance name of its own in the table, so its endpoints
-are counted as glue.
+The figures below come from one run of ``make synth-large`` on three threads and one of
+``make synth-small`` on two, on the current RTL, with the macro mapping in the RAM wrappers. Slacks are
+in ps, from the unit table. The redundancy analysis has no instance name of its own in the table, so
+its endpoints are counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -173,80 +173,80 @@ are counted as glue.
      - small slack
      - small failing / endpoints
    * - framer
-     - 30.6
+     - 203.4
      - 0 / 5,707
-     - 131.1
+     - 80.8
      - 0 / 5,707
    * - inject
-     - 372.7
+     - 847.5
      - 0 / 266
-     - 543.7
+     - 542.2
      - 0 / 266
    * - merge
-     - 536.2
+     - 853.1
      - 0 / 1,538
-     - 157.9
+     - 544.0
      - 0 / 1,536
    * - egress
-     - -9.9
-     - 37 / 8,512
-     - 253.3
-     - 0 / 8,512
+     - 294.5
+     - 0 / 8,578
+     - 130.4
+     - 0 / 8,578
    * - root_ctrl
-     - 535.9
+     - 718.5
      - 0 / 816
-     - 725.0
+     - 1,187.9
      - 0 / 706
    * - power_sched
-     - 528.0
+     - 471.2
      - 0 / 2,782
-     - 915.1
+     - 918.1
      - 0 / 360
    * - repair_ctrl
-     - 147.6
+     - 167.7
      - 0 / 4,294
-     - 240.2
+     - 124.1
      - 0 / 2,154
    * - tap
-     - 2,064.0
+     - 2,067.4
      - 0 / 171
-     - 2,067.1
+     - 2,065.8
      - 0 / 171
    * - tap_bridge
-     - 997.9
+     - 744.8
      - 0 / 756
-     - 897.8
+     - 868.0
      - 0 / 756
    * - ring_router
-     - 194.3
+     - 334.5
      - 0 / 31,083
-     - 131.4
+     - 277.0
      - 0 / 7,623
    * - node_ctrl
-     - 555.2
+     - 589.9
      - 0 / 53,087
-     - 533.4
-     - 0 / 13,259
+     - 648.1
+     - 0 / 13,258
    * - fail_capture
-     - 383.4
+     - 405.9
      - 0 / 70,912
-     - 660.5
+     - 602.3
      - 0 / 11,452
    * - march_seq
-     - 289.6
+     - 347.7
      - 0 / 14,224
-     - 697.7
+     - 653.2
      - 0 / 3,524
    * - mem_wrap
-     - 608.6
+     - 498.4
      - 0 / 93,712
-     - 773.6
+     - 621.7
      - 0 / 37,744
    * - glue
-     - -25.2
-     - 20 / 62,350
-     - 293.2
-     - 0 / 26,338
+     - 225.3
+     - 0 / 63,694
+     - 362.7
+     - 0 / 26,674
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
 
@@ -257,33 +257,44 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 1,414,694
-     - 496,629
+     - 1,421,204
+     - 497,411
    * - registers
-     - 317,260
-     - 119,158
+     - 318,670
+     - 119,559
    * - macros
      - 208
      - 8
    * - area (um²)
-     - 649,926
-     - 97,472
+     - 650,806
+     - 97,672
    * - worst slack, unit table (ps)
-     - -25.2
-     - 131.1
+     - 167.7
+     - 80.8
    * - total negative slack, unit table (ps)
-     - -571.2
+     - 0.0
      - 0.0
    * - worst slack, layout estimate (ps)
-     - 8
-     - 63
+     - 5
+     - 12
+   * - wall time
+     - 15 min 52 s
+     - about 19 min
+   * - processor time (s)
+     - 698
+     - 227
+   * - peak memory (GB)
+     - 4.6
+     - 1.5
 
-The small build meets the clock in the unit table. The large build misses by 25.2 ps at 20 endpoints
-in the redundancy intake, on the one-clock update of the summary from the registered row of the
-intake's second stage (``stage_row``, which fans out to every row match of the table), and by 9.9 ps
-at 37 endpoints in the egress, from a port's CRC register to its response buffer. Neither unit
-changed since runs in which they met. Synthesis's layout estimate meets the clock in both builds. The
-worst path of each unit is listed below for the large build.
+Both builds meet the clock of 2,353 ps in the unit table, with no failing endpoint. The worst path of
+the large build is in the repair controller (167.7 ps), from the fuse port's read code to the
+signature register, and that of the small build is the TAP framer's CRC (80.8 ps). Synthesis's layout
+estimate meets the clock in both builds. The injection's port holds, which skip a fenced ring
+command of the TAP port and stop root commands of the parallel port while it waits, are registered a
+clock ahead and keep 847.5 ps in the large build and 542.2 ps in the small one. Both runs shared the machine with other jobs, at a load of
+about 40 during the small one, so their wall times are well above those of an idle machine. The worst
+path of each unit is listed below for the large build.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -294,85 +305,92 @@ worst path of each unit is listed below for the large build.
      - start
      - end
    * - framer
-     - 30.6
+     - 203.4
      - 15
-     - ``parallel_framer.staged[6]``
-     - ``parallel_framer.crc[21]``
+     - ``parallel_framer.staged[0]``
+     - ``parallel_framer.crc[22]``
    * - inject
-     - 372.7
-     - 21
-     - ``inject.a_flit[13]``
-     - ``inject.last_port``
+     - 847.5
+     - 20
+     - ``inject.a_flit[8]``
+     - ``inject.a_flit[0]``
    * - merge
-     - 536.2
-     - 16
-     - ``egress.state[0][0]``
-     - ``merge.out_flit[26]``
+     - 853.1
+     - 13
+     - ``inject.a_flit[8]``
+     - ``merge.entry_complete[0]``
    * - egress
-     - -9.9
+     - 294.5
      - 16
-     - ``egress.g_port[1].crc[4]``
-     - ``egress.g_port[1].buffer.storage[115][19]``
+     - ``egress.g_port[1].crc[0]``
+     - ``egress.g_port[1].crc[20]``
    * - root_ctrl
-     - 535.9
-     - 17
-     - ``egress.state[0][0]``
-     - ``root_ctrl.out_flit[30]``
+     - 718.5
+     - 14
+     - ``inject.outstanding[5]``
+     - ``root_ctrl.idle_words[42]``
    * - power_sched
-     - 528.0
-     - 11
+     - 471.2
+     - 12
      - ``root_ctrl.rank_write``
-     - ``power_sched.g_beats[3].g_pair[63].lower_first``
+     - ``power_sched.g_beats[3].g_pair[7].lower_first``
    * - repair_ctrl
-     - 147.6
-     - 24
-     - ``repair_ctrl.word_index[1]``
-     - ``repair_ctrl.state[2]``
+     - 167.7
+     - 16
+     - ``repair_ctrl.fuse_port.read_code[8]``
+     - ``repair_ctrl.signature[68]``
    * - tap
-     - 2,064.0
-     - 4
+     - 2,067.4
+     - 5
      - ``tap_bridge.outbound_fifo.storage[2][29]``
      - ``tap.dr_shift[31]``
    * - tap_bridge
-     - 997.9
+     - 744.8
      - 13
-     - ``core_reset.chain[1]``
-     - ``tap_bridge.outbound_fifo.storage[0][0]``
+     - ``tap_bridge.tap_reset_sync.stage[1]``
+     - ``tap_bridge.outbound_fifo.storage[2][0]``
    * - ring_router
-     - 194.3
-     - 25
-     - ``g_node[9].node.router.cmd_buffer.forward_index[4]``
-     - ``g_node[9].node.router.cmd_buffer.forward_lead[5]``
+     - 334.5
+     - 30
+     - ``g_node[10].node.router.cmd_buffer.forward_index[5]``
+     - ``g_node[10].node.router.cmd_buffer.forward_pending[5]``
    * - node_ctrl
-     - 555.2
+     - 589.9
      - 12
-     - ``core_reset.chain[1]``
-     - ``g_node[5].node.ctrl.elements[320]``
+     - ``g_node[5].node.ctrl.request_opcode[4]``
+     - ``g_node[5].node.ctrl.elements[256]``
    * - fail_capture
-     - 383.4
+     - 405.9
      - 14
-     - ``g_node[15].node.g_slice[0].wrapper.compare.cmp.main_fail``
-     - ``g_node[15].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
+     - ``g_node[5].node.g_slice[0].wrapper.compare.cmp.main_fail``
+     - ``g_node[5].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
    * - march_seq
-     - 289.6
-     - 20
-     - ``g_node[15].node.g_slice[0].sequencer.op_index[0]``
-     - ``g_node[15].node.g_slice[0].sequencer.next_word[3]``
+     - 347.7
+     - 19
+     - ``g_node[1].node.g_slice[1].sequencer.op_index[0]``
+     - ``g_node[1].node.g_slice[1].sequencer.pause_left[2]``
    * - mem_wrap
-     - 608.6
-     - 12
-     - ``g_node[4].node.g_slice[0].wrapper.request_valid``
-     - ``g_node[4].node.g_slice[0].wrapper.g_two_port.spare_ram.g_flops.memory[0][3]``
+     - 498.4
+     - 13
+     - ``g_node[11].node.g_slice[0].wrapper.request_valid``
+     - ``g_node[11].node.g_slice[0].wrapper.g_two_port.spare_ram.g_flops.memory[1][0]``
    * - glue
-     - -25.2
-     - 21
-     - ``g_node[15].node.g_ra[2].intake.stage_row[0]``
-     - ``g_node[15].node.g_ra[2].intake.summary[146]``
+     - 225.3
+     - 15
+     - ``g_node[9].node.ra_search.state[0]``
+     - ``g_node[9].node.ra_search.walker[18]``
 
-Eight paths missed the clock in earlier runs and were fixed in the RTL.
+Eleven paths missed the clock in earlier runs and were fixed in the RTL.
 
 - The redundancy intake of the 144-bit array decoded its 146-bit syndrome in one clock (-201.2 ps) and
   now takes two, ahead of the one-clock update of the summary.
+- The redundancy intake then compared the registered row of its second stage (``stage_row``, which
+  fans out to every row match) with the failing-cell table and the must-repair rows in the clock of
+  the summary update (-25.2 ps at 20 endpoints in the large build). The compare now runs in the second
+  decode stage, a clock ahead of the update. The record ahead can only fill free entries in that
+  clock, so a free entry is taken to match when the two records have the same row. The glue row,
+  where the intake's endpoints are counted, now has 225.3 ps in the large build and 362.7 ps in the
+  small one.
 - The power scheduler picked through a tree of rank comparisons behind the fit check (-20.8 ps) and now
   compares every pair of ranks a clock ahead.
 - The merge table added a part's count as one 32-bit ripple chain behind the part index (-142.8 ps)
@@ -392,21 +410,28 @@ Eight paths missed the clock in earlier runs and were fixed in the RTL.
   the write.
 - The TAP framer's CRC took the word from the inbound FIFO's read pointer in the same clock (-29.1 ps,
   and -83.9 ps in a later run from the parallel framer's header register). The CRC now runs on the
-  staged word a clock behind the input, and the CRC word is folded in as it arrives, so the framer
-  has 105.3 ps.
+  staged word a clock behind the input, and the CRC word is folded in as it arrives. The framer now
+  has 203.4 ps in the large build and 80.8 ps in the small one.
+- The egress wrote a port's CRC word into its response buffer straight from the CRC register
+  (-9.9 ps at 37 endpoints in the large build). The CRC word is now registered ahead of the buffer,
+  so the buffer's write data always comes from a register. The egress now has 294.5 ps in the large
+  build and 130.4 ps in the small one.
+- A first version of that egress fix made the small build miss by 26.2 ps at one endpoint in the
+  merge, on a path from the parallel framer's error phase through the egress arbiter's pick and take
+  to the merge's output register. A stale response is now taken in the clock after its pick, and the
+  sources' ready comes from the registered source. The merge now has 544.0 ps in the small build.
 
 A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
 unbuffered, or through adders and XOR trees that one run maps into slow chains. A slack within about
-300 ps of zero is therefore not settled by one RTL state. The change of the port constraints between
-the two layout runs redrew the netlist in the same way. In the large build this holds for the framer
-(30.6 ps), the repair controller (147.6 ps), the ring router (194.3 ps) and the march sequencer
-(289.6 ps) beside the two misses, and in the small build for the framer (131.1 ps), the ring router
-(131.4 ps), the merge table (157.9 ps), the repair controller (240.2 ps), the egress (253.3 ps) and
-the redundancy intake (293.2 ps).
+300 ps of zero is therefore not settled by one RTL state, and a change of the constraints redraws
+the netlist in the same way. In the large build this holds for the repair controller (167.7 ps),
+the framer (203.4 ps), the redundancy analysis in the glue row (225.3 ps) and the egress (294.5 ps).
+In the small build it holds for the framer (80.8 ps), the repair controller (124.1 ps), the egress
+(130.4 ps) and the ring router (277.0 ps).
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,233 nets
-over the library's slew limit and 247 over its capacitance limit in the large build (2,911 and 42 in
+Depth counts the cells after the launching register. The netlist before layout also has 8,000 nets
+over the library's slew limit and 265 over its capacitance limit in the large build (2,835 and 50 in
 the small build), all of them left to layout's buffering.
 
 Not yet run
@@ -424,21 +449,21 @@ Layout
 
 We lay out the small build whole, from the same constraints and one flow configuration
 (``syn/config.mk``), with ``make pnr``. The small build is the reduced size of the design: it holds
-every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist in the
-second run below has 494,801 cells, 119,091 of them registers, and 8 macros. Setup is signed off at
-the slow corner (``WC``) and hold at the fast one (``BC``), and both are checked at both corners on
-the routed, extracted layout. The floorplan starts at 40% utilization, and hold is repaired to a
-margin of 20 ps (``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are
-described with the tools.
+every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist has
+497,411 cells, 119,559 of them registers, and 8 macros. Setup is signed off at the slow corner
+(``WC``) and hold at the fast one (``BC``), and both are checked at both corners on the routed,
+extracted layout. The floorplan starts at 40% utilization, and hold is repaired to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are described with the
+tools.
 
 Results
 ~~~~~~~
 
-The figures below come from the second run of ``make pnr``, on the RTL before the latest changes to
-the fuse port and the repair controller, on 3 cores of a shared machine. Its steps ran through their
-own make rules in one build folder: the layout, the RTL job of equivalence while the layout ran, then
-the report and the layout job of equivalence. The flow ran to ``finish``, the GDS merge included. The
-timing figures come from the final report on the extracted parasitics.
+The figures below come from one run of ``make pnr`` on the current RTL, as one command on 4 cores
+(``PNR_CORES=4``) of a shared machine. In one build folder it ran synthesis, the layout to ``finish``
+with the GDS merge, the report, and then the two jobs of equivalence, one after the other. The
+netlist it laid out is the same file as that of ``make synth-small`` above. The timing figures come
+from the final report on the extracted parasitics.
 
 .. list-table:: Small build after routing
    :header-rows: 1
@@ -447,31 +472,31 @@ timing figures come from the final report on the extracted parasitics.
      - value
      - target
    * - instances, fill and tap cells included
-     - 1,352,515
+     - 1,361,391
      - 
-   * - cell area
-     - 100,959 um²
+   * - cell area, fill excluded
+     - 101,288.0 um²
      - 
    * - utilization
      - 41.4%
      - 
    * - worst setup slack at ``WC``
-     - +836.53 ps
+     - +756.80 ps
      - no negative slack
    * - worst hold slack at ``WC``
-     - +25.46 ps
+     - +34.47 ps
      - no negative slack
    * - worst setup slack at ``BC``
-     - +1,371.58 ps
+     - +1,367.38 ps
      - no negative slack
    * - worst hold slack at ``BC``
-     - +17.45 ps
+     - +17.62 ps
      - no negative slack
    * - router DRC violations
      - 0
      - 0
    * - unrouted nets
-     - 0 of 522,247
+     - 0 of 525,263
      - 0
    * - ports without a minimum or maximum delay, untimed endpoints
      - 0
@@ -483,11 +508,14 @@ timing figures come from the final report on the extracted parasitics.
      - proved
      - proved
 
-The worst setup endpoint at ``WC`` is ``repair_ctrl.state[2]``, and the worst hold endpoint at both
-corners is ``power_grant[0]`` of node 0. The tree of ``clk`` has 118,676 sinks. After routing its
-rising edge reaches the registers and macros 259.7 to 520.6 ps after the clock port at ``WC`` and
-155.4 to 307.9 ps at ``BC``. The reference pin of the core port delays sits at 473.8 to 504.4 ps at
-``WC`` and 275.9 to 294.2 ps at ``BC``, in the upper half of that range.
+The worst setup endpoint at ``WC`` is ``tap_framer.crc[19]``, the endpoint that is also the worst of
+the small build in synthesis. At ``BC`` it is ``read_data[8]`` of the main RAM of node 3, slot 1, from
+the input ``func_read_addr[160]``. The worst hold endpoint at ``WC`` is ``scan.step_out[5]`` of node
+1, from the input ``scan_out[13]``, and at ``BC`` it is ``readout.status_snapshot[454]`` of node 1.
+The tree of ``clk`` has 119,144 sinks. After routing its rising edge reaches the registers and macros
+301.2 to 554.5 ps after the clock port at ``WC`` and 181.6 to 328.4 ps at ``BC``. The reference pin of
+the core port delays sits at 498.8 to 527.5 ps at ``WC`` and 297.3 to 313.5 ps at ``BC``, in the
+upper half of that range.
 
 .. list-table:: Worst core port paths after routing (ps)
    :header-rows: 1
@@ -496,117 +524,80 @@ rising edge reaches the registers and macros 259.7 to 520.6 ps after the clock p
      - ``WC``
      - ``BC``
    * - input setup
-     - +906.80
-     - +1,371.58
+     - +867.41
+     - +1,367.38
    * - input hold
-     - +32.96
-     - +29.09
+     - +34.47
+     - +32.76
    * - output setup
-     - +959.02
-     - +1,415.79
+     - +1,015.34
+     - +1,447.65
    * - output hold
-     - +88.54
-     - +30.49
+     - +103.29
+     - +30.83
 
-Both equivalence jobs passed with exit 0, with registers free (``mode: replace``), ``control_rule: off``
-and the 8 macros compared at their pins. The synthesized netlist was proved against the RTL in 1,283 s
-on 2 threads, with ``golden_x: dont_care`` and the stages of synthesis as hints, and took 12.7 GB of
-memory at its peak. The routed netlist was proved against the synthesized one in 38 s. Together they
-prove the routed netlist equal to the RTL.
+After the clock tree, 838 endpoints were short of the hold margin (worst -37.3 ps), and the repair
+inserted 1,412 hold buffers there and 777 after global routing. No endpoint missed setup at either
+repair, with 777.7 ps to spare after the clock tree and 767.4 ps after global routing.
 
-Changes since the first run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The first run of ``make pnr``, on the RTL before the latest changes to the framer, the TAP bridge, the
-march sequencer, the memory wrapper and the merge table, missed setup at ``WC`` by 91.36 ps. Its
-worst path ran from the input ``func_write_data[591]`` to ``memory[49][15]`` of the flop RAM of node 1,
-slot 0. Of its 2,964.5 ps of arrival, 55 hold buffers took 2,163.6 ps. The core port delays then
-counted from the ideal clock at the port, while the clock reached the registers behind them 417.7 to
-680.9 ps later, so the hold repair padded every functional input by about the insertion delay. After
-the clock tree 32,897 endpoints missed hold (worst -553.9 ps), and the repair inserted 108,188 hold
-buffers there and 10,159 after global routing. The routed layout met hold by 13.03 ps and kept every
-net routed with no router DRC violation, but setup had only 0.10 ps left before detailed routing.
-
-That port timing was wrong on its own terms. The flops on the far side of the core ports are on the same
-chip clock tree as the block's, so their clock also arrives after an insertion delay. Between the two
-runs we changed the constraints, and the core port delays now count from the clock at the last flop of
-the core reset synchronizer, a leaf of the block's own tree (see Constraints above). The values of the
-delays (470.6 ps maximum, 40 ps and -20 ps minimum) did not change, and neither did any clock or layout
-setting. The RTL did change, as said above.
-
-With the change, 824 endpoints missed hold after the clock tree (worst -48.5 ps). The repair inserted
-1,450 hold buffers there and 1,400 after global routing. Setup had 838.4 ps to spare after the clock
-tree and 820.4 ps after global routing.
-
-The change also moves synthesis, which reads the same file. The netlist is drawn anew, and the unit
-table of ``make synth`` on 3 threads moves as below, while the RTL stays the same. We ran the small
-build under both sets of constraints and took the large build's former figure from the known issues.
-The miss of the small build is inside the repair controller, from ``entry_index`` to
-``chain_driver.image`` over unbuffered nets of fan-out 44 to 65, and layout met it. The netlist of
-``make synth-small`` under the current constraints is the one laid out, and it passes ``make gate-small``
-(``smoke`` and ``diag_full_rate``, and the release from reset from X with every control output known).
-
-.. list-table:: Unit table of the RTL of the second run under each set of constraints
-   :header-rows: 1
-
-   * - build
-     - former constraints
-     - current constraints
-   * - large
-     - -37.7 ps at 5 endpoints, redundancy intake (known issues)
-     - +16.5 ps, framer
-   * - small
-     - -64.1 ps at 4 endpoints, ring router
-     - -77.4 ps at 44 endpoints, repair controller
-
-The RTL job of equivalence ran the same job file in both runs. In the first run it had a budget of
-4,000 s and ran beside the flow on a loaded machine. Its guide through the stages of synthesis passed
-its share of time, memory or disk, the job started again without it, and the budget ran out with no
-answer. In the second run, with the default budget of 5,400 s, the guide finished and the proof closed.
-We did not find which share the first job passed.
+Both equivalence jobs passed with exit 0. They leave the registers free rather than pairing them one
+to one, do not look for glitches on clocks and resets, and compare the 8 macros at their pins. The
+synthesized netlist was proved against the RTL in 355 s on 2 threads, with an X of the RTL free to
+take any value and the stages of synthesis as hints, and took 11.9 GB of memory at its peak. The
+routed netlist was proved against the synthesized one in 25 s. Together they prove the routed
+netlist equal to the RTL.
 
 .. list-table:: Wall time of each step (s)
    :header-rows: 1
 
    * - step
-     - first run
-     - second run
+     - time
    * - synthesis with its stages and reference
-     - 535
-     - 345
-   * - floorplan, macros, taps and power grid
-     - 107
-     - 105
+     - 1,149
+   * - netlist read, floorplan, macros, taps and power grid
+     - 170
    * - global placement
-     - 1,168
-     - 535
+     - 417
    * - resizing and detailed placement
-     - 419
-     - 404
+     - 195
    * - clock tree and its repair
-     - 1,076
-     - 674
+     - 272
    * - global routing and its repair
-     - 923
-     - 136
+     - 156
    * - detailed routing
-     - 459
-     - 296
+     - 140
    * - fill and final report
-     - 191
-     - 183
+     - 85
    * - GDS merge
-     - stopped
-     - 109
+     - 95
+   * - layout in all, steps above from the netlist read on
+     - 1,697
    * - equivalence, synthesized netlist against the RTL
-     - 4,002, no answer
-     - 1,283
+     - 355
    * - equivalence, routed netlist against the synthesized one
-     - 55
-     - 38
+     - 25
+   * - ``make pnr`` in all
+     - 3,228
+
+The layout steps above add up to 1,530 s. The rest of the layout's time is spent between them, in the
+make rules and the setup of the GDS merge.
+
+Port delays and the clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first layout runs counted the core port delays from the ideal clock at the port, while the clock
+reached the registers behind the ports an insertion delay later. The hold repair then padded every
+functional input by about that delay, and the padding cost setup, which the first run missed at
+``WC``. That port timing was wrong on its own terms, because the flops on the far side of the core
+ports are on the same chip clock tree as the block's. The core port delays now count from the clock
+at the last flop of the core reset synchronizer, a leaf of the block's own tree (see Constraints
+above). The values of the delays and every clock and layout setting stayed as they were.
+
+An RTL job of equivalence in an earlier run, with a shorter budget on a loaded machine, ended with
+no answer after its guide through the stages of synthesis gave up. We did not find which share of
+time, memory or disk the guide passed. The job of this run closed with the guide.
 
 Not run on the layout:
 
-- ``make pnr`` as one command. Its three steps ran through their own rules on the same results.
 - A DRC of the GDS beyond the router's own check, for which the flow has no ASAP7 sign-off deck.
 - Simulation of the routed netlist.
