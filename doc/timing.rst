@@ -545,7 +545,8 @@ to one, do not look for glitches on clocks and resets, and compare the 8 macros 
 synthesized netlist was proved against the RTL in 355 s on 2 threads, with an X of the RTL free to
 take any value and the stages of synthesis as hints, and took 11.9 GB of memory at its peak. The
 routed netlist was proved against the synthesized one in 25 s. Together they prove the routed
-netlist equal to the RTL.
+netlist equal to the RTL. The synthesized netlist that was laid out is the same file, byte for byte,
+as the one from ``make synth-small`` that passes ``make gate-small``.
 
 .. list-table:: Wall time of each step (s)
    :header-rows: 1
