@@ -107,7 +107,8 @@ Only the hardest units have benches of their own.
        against the bench's own exhaustive solver, the
        repair-rate target, 8 batches that send RUN_RA in the clock of the last read, and 32
        directed maps with the cells of one row or one column on consecutive reads, RUN_RA in the
-       clock of the last read and the clock after, and a clear while the intake stages hold fails
+       clock of the last read and the clock after, a clear while the intake stages hold fails,
+       and 16 maps that put three fails on one row, or on one column, in consecutive clocks
    * - repair
      - ``test-repair``
      - the chain driver, repair controller, SECDED and fuse port against a chain model with one register
