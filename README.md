@@ -108,12 +108,12 @@ changes named in the note below the table and have not been measured again.
 | core clock at the slow corner, synthesis | 425 MHz (2,353 ps), no negative setup slack | met in both builds: large +167.7 ps, small +80.8 ps, no negative slack; synthesis's layout estimates +5 ps and +12 ps | `make synth-large`, `make synth-small` |
 | layout of the small build whole, 2,353 ps and 20,000 ps at the slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | every net routed, 0 DRC violations, setup +756.80 ps (slow) and +1,367.38 ps (fast), hold +34.47 ps (slow) and +17.62 ps (fast), synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
 | synthesized netlist of the small build | one top-level test passes, every control output known after reset from X | `smoke` and `diag_full_rate` pass, every control output known and boot done 2,334 clocks after reset | `make gate-small` |
-| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+29 in the raw view (diagnosis) and the repaired view (production), counted from the START packet's last word entering the port; earlier RTL, and the test's 10N+32 check passed in the last CI run | `make test-top` (`march_c_budget`) |
+| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+29 in the raw view (diagnosis) and the repaired view (production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
 | frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer-long` |
 | repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra-long` |
 | repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (320 of 320 repairable maps); earlier RTL | `make test-top-long` (`repair_rate_top`) |
 | scan load with MISR unload, large build | 95% of the payload bits | 95.66% with 64-bit chains and 97.50% with 512-bit chains. With a READ_STATUS from the TAP as often as it carries one, 94.85% with 64-bit chains (missed, listed) and 97.45% with 512-bit chains | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
-| full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.7% at 4096; earlier RTL | `make test-top-long` (`full_run_bound`) |
+| full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.6% at 4096 | `make test-top-long` (`full_run_bound`) |
 | line and branch coverage | 90% of lines and of branches, and the test plan's cover points | small build 98.87% of lines and 97.53% of branches, 231 of 234 cover points hit and the 3 others listed as known misses; the large build's `make coverage-long` has not run (listed) | `make coverage`, `make coverage-long` |
 | formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 29 tasks of the CI list pass (depths in doc/formal.rst); some deeper proofs of `make formal-long` end undecided (listed) | `make formal`, `make formal-long` |
 | mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 45 rows: 39 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate) | `make mutants` |
