@@ -47,22 +47,20 @@ Targets
   behind that capture, removes the stall only if every node has room to stage that load. The
   injection bench's ring model stages nothing and hangs with that rule (seeds 8, 10 and 12 of a trial
   run), so it was not adopted.
-- One ``.ci/run`` of the current lists on a clean clone, on 8 cores, took 162 s for lint, 1,375 s of
-  wall time and 9,136 s of processor time for the test stage (5,287 checks passed), 1,296 s for the
-  proofs beside it, and 1,274 s of wall time and about 4,670 s of processor time for the mutants
-  after it, about 45 minutes in all against the aim of half an hour. Synthesis of both builds shared
-  the machine with the mutants. Its coverage report failed on one exclusion whose lines had moved,
-  which is now fixed, and the report passes on that run's data. Its mutant stage first ran out of
-  disk on the shared machine and was run again on its own. The whole run's processor time of about
-  14,900 s comes to over 120 minutes on 2 cores, where the stages run in turn, so CI does not fit a
-  machine of 2 cores. The mutant rows, each of which rebuilds a bench or the small top-level model
-  and runs a whole unit target, and the unit benches of the TAP and the array slice are the largest
-  parts left.
-- The whole long list (``make test-top-long``) has not run on the current RTL. ``scan_efficiency``
-  and ``scan_efficiency_status_reads`` ran on the final framer, and the new tests of the list ran on
-  the small build, the large build in part. ``random_traffic`` on the large build has not finished a
-  run. The other entries last ran before the latest changes to the framer, the TAP bridge, the
-  sequencer and the memory wrapper.
+- CI misses its time aims. One ``.ci/run`` on a clean clone pinned to 2 cores (``taskset -c 0,1``)
+  took 89 s for lint, 5 s for elab, 4,275 s of wall time and 7,949 s of processor time for the test
+  stage (5,298 checks passed), 307 s and 608 s for the proofs, and MUTANTS_FIGURES for the
+  mutants, so about CI_TOTAL in all against the aim of 90 minutes, and the stages' processor time
+  adds up to about CPU_TOTAL s against the aim of 9,000 s. Its coverage report failed on two cover
+  points (a parallel word in a clock of a TAP reset, and in the clock after), which seed 1 of
+  ``reset_alone_first_cycle`` no longer reaches on the current egress. Seed 2 of that test reaches
+  both and is back in CI, and the report passes on that run's data with seed 2 added. A whole run on
+  8 cores has not been made on the current lists. The top-level tests take 6,353 s of the test
+  stage, and about half of a top-level test's time goes to two functions of the simulator's runtime
+  that every assertion evaluation calls (the assertion control checks). Link-time optimization of
+  the model and runtime saved about 8% on two tests and the binary then crashed at exit, so it was
+  not adopted. The mutant stage builds plain models, so it shares no compiled objects with the test
+  stage's coverage builds.
 
 Proofs
 ------
@@ -136,7 +134,10 @@ Tests
   the large build in the long list only, and the limit is 3,600 s.
 - The large build's coverage is not measured in CI. Its CI list leaves 29 cover points unhit that its
   former list reached, so its figures come from ``make coverage-long`` over the CI and long lists,
-  which has not run yet. CI reports the small build alone.
+  which has not run. The long list alone took 74 minutes of wall time and about 20,000 s of
+  processor time on 6 cores on plain builds (``make test-top-long``), and its run on coverage builds
+  together with the CI list did not fit beside the other sign-off runs. CI reports the small build
+  alone.
 - No CI test loads 512-bit chains on the large build. Its CI scan tests use chains of 1, 13 and 64
   vectors, and the 512-bit pattern set runs only in ``scan_efficiency`` in the long list.
 - Cover points that no test hits are listed in ``dv/coverage/known_misses.txt`` with their reasons.

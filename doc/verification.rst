@@ -149,14 +149,16 @@ These runs of the small build moved from CI to the long list:
   ``scan_load_capture``, ``stop_multicast_end``, ``stop_in_pause``, ``core_reset_in_flight``,
   ``power_budget``, ``multicast_overlap``, ``functional_repaired``, ``smoke`` and ``smoke_parallel``,
 - seed 5 of ``reset_tap_mid_packet`` and seed 3 of ``reset_core_mid_packet``,
-- seed 2 of ``tap_reset_reservation_wait``, ``reset_alone_first_cycle``, ``resync``,
-  ``core_reset_framer_states``, ``param_errors``, ``framer_gaps``, ``tap_reset_framer_states`` and
-  ``scan_capture_busy_nodes``, which moved earlier.
+- seed 2 of ``tap_reset_reservation_wait``, ``resync``, ``core_reset_framer_states``,
+  ``param_errors``, ``framer_gaps``, ``tap_reset_framer_states`` and ``scan_capture_busy_nodes``,
+  which moved earlier.
 
 We compared each moved run's coverage data with that of the CI list and the unit benches. The rest
 reached every line, branch and cover point of the small build that a moved run reached, with one
 exception. Seed 7 of ``tap_idcode`` alone reaches a failed check in the framer while both
-error-response slots are full, so it stays in CI.
+error-response slots are full, so it stays in CI. Seed 2 of ``reset_alone_first_cycle`` is in CI
+as well, because on the current egress seed 1 no longer puts a parallel word in a clock of a TAP
+reset or the clock after, and seeds 2 to 6 each do.
 
 .. list-table::
    :header-rows: 1
@@ -663,6 +665,48 @@ the tests and the report. The longer runs stay outside CI:
   their full counts,
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
+One run of ``.ci/run`` on a clean clone with an empty home folder, pinned to 2 cores
+(``taskset -c 0,1``), gave the figures below. It ran on the lists before seed 2 of
+``reset_alone_first_cycle`` went back into CI, and its coverage report failed on the two cover
+points that seed reaches. The report passes on that run's data with the seed's own data added, which
+adds about 160 s of processor time to the test stage. A whole run on 8 cores has not been made on the
+current lists.
+
+.. list-table:: CI stages on 2 cores
+   :header-rows: 1
+
+   * - stage
+     - result
+     - wall (s)
+     - processor (s)
+   * - lint
+     - pass
+     - 89
+     - 110
+   * - elab
+     - pass
+     - 5
+     - 5
+   * - test
+     - pass, 5,298 checks
+     - 4,275
+     - 7,949
+   * - coverage-report
+     - failed on two cover points, see above
+     - 17
+     - 17
+   * - formal
+     - pass, 28 proofs
+     - 307
+     - 608
+   * - mutants
+     - MUTANT_RESULT
+     - MUTANT_WALL
+     - MUTANT_CPU
+
+In the test stage the top-level tests took 3,193 s of wall time and 6,353 s of processor time, the
+TAP bench 468 s, the slice bench 426 s and the other benches 702 s of processor time together.
+
 Sign-off simulation
 -------------------
 
@@ -728,10 +772,9 @@ longer holds it. Cover points are the labelled cover properties (``cp_*``) of th
 be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
 and the reason, and is then printed as a known miss.
 
-The figures below come from ``make test COVERAGE=1`` (5,316 checks passed and 2 failed, 154 and 2 of
-them in the top-level suite) and ``make coverage-report`` in one run of ``.ci/run`` on a clean clone.
-The two failures are listed in the known issues. In that run the report also failed on four cover
-points, which are now listed as known misses with their reasons. The figures count them as missed.
+The figures below come from the data of ``make test COVERAGE=1`` in the 2-core run of ``.ci/run``
+above (5,298 checks passed), with seed 2 of ``reset_alone_first_cycle`` run on the same coverage
+build, and ``make coverage-report``.
 
 .. list-table::
    :header-rows: 1
@@ -741,21 +784,14 @@ points, which are now listed as known misses with their reasons. The figures cou
      - branches
      - cover points hit
      - known misses
-   * - large
-     - 98.50% (786 of 798)
-     - 97.20% (1,456 of 1,498)
-     - 226 of 234
-     - 8
    * - small
-     - 99.00% (790 of 798)
-     - 97.66% (1,463 of 1,498)
+     - 98.76% (794 of 804)
+     - 97.61% (1,468 of 1,504)
      - 231 of 234
      - 3
 
-The large build's row comes from its former CI list, which held most tests on both builds. Five of
-its known misses came from tests that ran on the large build only in the long list, and four of those
-are no longer listed, since ``make coverage-long`` runs them. ``make coverage-long`` has not been run
-yet. The CI time is discussed in the known issues.
+The large build is reported only by ``make coverage-long``, which has not been run, as the known
+issues say.
 
 Cover points
 ------------
