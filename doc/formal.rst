@@ -181,7 +181,7 @@ Proofs
    * - ``fail_slot:check``
      - as above
      - The same properties for every reachable state.
-     - abc pdr
+     - abc dc2, then pdr
      - full
    * - ``fail_slot:reach``
      - as above
@@ -357,8 +357,11 @@ Proofs
 Results
 -------
 
-The figures below are from one run of each list on this revision, on a shared 8-core machine with a
-load average between 40 and 49 from other jobs: ``make formal FORMAL_JOBS=1`` for the CI list and
+In the later run of ``.ci/run`` pinned to 2 cores, with both engine changes, every one of the 28
+proofs of the CI list passed, in 307 s of wall time and 608 s of processor time for the stage
+(``fail_slot:check`` 78 s and ``power_sched:reach`` 100 s of wall time). The figures below are from
+one run of each list before those changes, on a shared 8-core machine with a load average between
+40 and 49 from other jobs: ``make formal FORMAL_JOBS=1`` for the CI list and
 ``make formal-long FORMAL_JOBS=3`` for the long list. Under that load a proof's wall time was about
 three times its processor time, so proofs that finish well within their wall-clock limit on a
 machine with a core to spare can reach it. Processor time is the better guide to the cost in CI.
@@ -662,8 +665,8 @@ proof runs to 52 steps in CI and to 60 in the long list as ``async_fifo:clear_de
 ``power_sched:reach`` runs smtbmc with boolector. In the CI list on the loaded machine yices was
 still checking step 14 when the 300 s limit stopped it, and boolector, under the same load, reached
 the cover at step 14 in 181 s of wall time and 88 s of processor time. ``fail_slot:check`` with
-dc2 before pdr was proved in 93 s of processor time, but pdr alone was not run beside it to the
-end, so its engine is unchanged and it still fails at its limit on a machine this loaded.
+dc2 before pdr was proved in 93 s of processor time, and alone on the same machine in 247 s of wall
+time and 69 s of processor time (``make formal-fail_slot.check``), so CI now runs dc2 before pdr.
 
 Limits
 ------
