@@ -711,9 +711,10 @@ Sign-off simulation
 -------------------
 
 These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
-team's simulator with every bound checker, passes the whole CI list of the small build
+team's simulator with every bound checker, passed the whole CI list of the small build
 (``make sim-checkers-ci``), and the large build's former CI list, since cut to the tests of what only
-the large build has, passed once in the same way. The small build's
+the large build has, passed once in the same way. Both runs were made before the latest changes to
+the redundancy intake and the egress, and have not been repeated on the current RTL. The small build's
 synthesized netlist passes ``smoke`` and ``diag_full_rate`` in the harness with the PDK's cell models
 and behavioural macro models (``make gate-small``). Started from X in four-state simulation with both
 resets held and released, the netlist leaves reset with every control output known and finishes boot.
