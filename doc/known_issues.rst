@@ -21,6 +21,9 @@ Sign-off not complete
   ``make pnr`` then fails.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
+- The team simulator's runs of the top-level lists with every bound checker (``make sim-checkers``,
+  ``make sim-checkers-ci``) were made before the latest changes to the redundancy intake and the
+  egress, and have not been repeated on the current RTL.
 - Gate-level simulation covers the small build only. The netlist of the current RTL from
   ``make synth-small`` passes ``smoke`` and ``diag_full_rate`` in the harness and leaves reset from X
   with every control output known and boot done (``make gate-small``, see tools/README.rst). The
