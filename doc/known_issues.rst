@@ -52,9 +52,9 @@ Targets
   run), so it was not adopted.
 - CI misses its time aims. One ``.ci/run`` on a clean clone pinned to 2 cores (``taskset -c 0,1``)
   took 89 s for lint, 5 s for elab, 4,275 s of wall time and 7,949 s of processor time for the test
-  stage (5,298 checks passed), 307 s and 608 s for the proofs, and MUTANTS_FIGURES for the
-  mutants, so about CI_TOTAL in all against the aim of 90 minutes, and the stages' processor time
-  adds up to about CPU_TOTAL s against the aim of 9,000 s. Its coverage report failed on two cover
+  stage (5,298 checks passed), 307 s and 608 s for the proofs, and 1,567 s and 3,034 s for the
+  mutants, so about 104 minutes in all against the aim of 90 minutes, and the stages' processor time
+  adds up to about 11,700 s against the aim of 9,000 s. Its coverage report failed on two cover
   points (a parallel word in a clock of a TAP reset, and in the clock after), which seed 1 of
   ``reset_alone_first_cycle`` no longer reaches on the current egress. Seed 2 of that test reaches
   both and is back in CI, and the report passes on that run's data with seed 2 added. A whole run on

@@ -700,11 +700,12 @@ current lists.
      - 307
      - 608
    * - mutants
-     - MUTANT_RESULT
-     - MUTANT_WALL
-     - MUTANT_CPU
+     - pass, 45 rows: 39 killed, 4 proved equivalent, 2 waived
+     - 1,567
+     - 3,034
 
-In the test stage the top-level tests took 3,193 s of wall time and 6,353 s of processor time, the
+The whole run took 104 minutes 20 s of wall time, and its stages 11,723 s of processor time. In
+the test stage the top-level tests took 3,193 s of wall time and 6,353 s of processor time, the
 TAP bench 468 s, the slice bench 426 s and the other benches 702 s of processor time together.
 
 Sign-off simulation

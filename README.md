@@ -116,7 +116,7 @@ Each target is the requirements' figure.
 | line and branch coverage | 90% of lines and of branches, and the test plan's cover points | small build 98.76% of lines and 97.61% of branches, 231 of 234 cover points hit and the 3 others listed as known misses; the large build's `make coverage-long` has not run (listed) | `make coverage`, `make coverage-long` |
 | formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 28 tasks of the CI list pass (depths in doc/formal.rst); in `make formal-long` 7 of 9 pass and 2 reached their time limits undecided on a loaded machine (listed) | `make formal`, `make formal-long` |
 | mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 45 rows: 39 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate) | `make mutants` |
-| CI time | half an hour on 8 cores | missed: test stage 1,375 s of wall time and 9,136 s of processor time, proofs 1,296 s beside it, mutants 1,274 s of wall time and about 4,670 s of processor time after it, about 45 minutes in all; on 2 cores its processor time of about 14,900 s comes to over 120 minutes (listed) | `.ci/run` |
+| CI time | half an hour on 8 cores, 90 minutes on 2 cores, at most 9,000 s of processor time | missed: on 2 cores 104 minutes and 11,723 s of processor time (test stage 4,275 s wall and 7,949 s processor, proofs 307 s and 608 s, mutants 1,567 s and 3,034 s); no whole run on 8 cores of the final lists (listed) | `.ci/run` |
 
 Every figure comes from a run of the current RTL. The long list (`make test-top-long`) ran whole and
 passed, 118 tests, with `scan_efficiency_status_reads` as its one known failure. The CI figures come
