@@ -7,22 +7,58 @@ to per-array march sequencers and memory wrappers, and every answer comes back a
 that asked. The large build serves 64 arrays on 16 nodes and the small build 16 arrays on 4 nodes.
 
 ```
-   tck domain |                              clk domain (425 MHz)
-              |
- TAP --- async FIFOs --- framer T --+                                       +--> merge --> egress --+--> TAP
- (status      |                     +--> inject --> node 0 --> ... --> node N-1                    |
-  snapshot)   |                     |      |    command and response channels                      +--> parallel port out
- parallel port in ------ framer P --+      |                                      ^
-              |                            v                                      |
-              |        root controller: power scheduler, repair and fuse controller, scan capture
-              |             |                   |                         |
-              |             |  sideband         |  repair chain           +--> fuse macro (serial)
-              |             |  (grants, budget, |  (every wrapper,
-              |             |   capture strobe, |   registered per node)
-              |             |   scan idle)      |
-              |             v                   v
-              |   node n: router, node controller, fail capture, redundancy analysis,
-              |           scan unit (8 chains), 4 x (march sequencer + memory wrapper + SRAM)
+       tck domain  :  clk domain (425 MHz)
+                   :
+ TAP pins <--> TAP <--> TAP bridge <------------------ TAP responses from the egress
+               IDCODE  2 gray-coded FIFOs,
+               BYPASS  status snapshot
+               PACKET      |
+               STATUS      v
+                   :   TAP framer --------+
+                   :                      | checked packets
+                   :                      v
+ parallel in ------:-> parallel framer -> injection ---- root commands ----> root controller,
+                   :       |              |  ^                               power scheduler,
+                   :       |  ring        |  | scan tails                    repair and fuse
+                   :       |  commands,   |  | return                        controller ----> fuse macro
+                   :       |  scan data   v  |                                  |    |
+                   :       |           node 0 -> node 1 -> ... -> node N-1      |    |
+                   :       |              ^        ^                ^   |       |    |
+                   :       |              +--------+--- sideband ---+---|-------+    |
+                   :       |              +--------+- repair chain -+---|------------+
+                   :       |                                            |
+                   :       | error responses and                        | node responses
+                   :       v reservations of both framers               v
+ parallel out <----:---- egress <------- one answer per command ------ merge
+                           ^
+                           +------------ root controller's responses
+```
+
+The injection sends each checked packet either to the root controller or round the ring, and scan
+data returns to it after the last node. The sideband carries the budget, the grants and the capture
+strobe to every node and the power requests and scan-idle flags back, registered once at each end.
+The repair chain runs from the repair controller through every memory wrapper of every node and back.
+Each node holds the units below.
+
+```
+ node n, one lane partition with four array slots
+
+   ring in --> ring router --> ring out        (command and response channels)
+                 |    ^   |
+        commands |    |   +--> scan data --> scan unit --> 8 scan chains
+                 v    | responses
+              node controller <-------- fail records, counters ----------+
+                 |       |                                               |
+    start, stop, |       | RUN_RA                                        |
+    breakpoints  |       +--> redundancy search <--- fail summary ---+   |
+                 v                                                   |   |
+      4 x (march sequencer --> memory wrapper)                       |   |
+                                 |   ^                               |   |
+                                 |   +-- SRAM, functional ports,     |   |
+                                 |       repair chain                |   |
+                                 +------ compare results ------> redundancy intake per array,
+                                                                 fail capture with a fail
+                                                                 FIFO per array
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is in
@@ -56,8 +92,9 @@ register header for software is [include/tmb_regs.h](include/tmb_regs.h).
   saturating fail counters.
 - A power scheduler at the root with a programmable budget and ranks, granting one array every two
   clocks.
-- Redundancy analysis: must-repair lines and a failing-cell table per array during the test, then an
-  exhaustive search over the six orders of spare types per node, pipelined one candidate per clock.
+- Redundancy analysis: must-repair lines and a failing-cell table per array during the test, then a
+  search of 24 candidate allocations (the six orders of spare types on both spares of each kind),
+  pipelined one candidate per clock and 41 clocks per array.
 - A repair chain through every wrapper, registered at every node, loaded twice with a CRC check and read
   back after update, and a fuse controller with a compressed signature, (39,32) SECDED, two copies,
   program, verify and boot.
@@ -95,32 +132,33 @@ check on 4,000 maps, and the figures below come from the long targets. The team'
 simulation and equivalence tools are reached through [tools/](tools/README.rst), which gives their
 versions and which tool runs each step.
 
-Layout runs on the small build whole, which is the reduced size of the design. It holds every unit and
-a slot whose array is built from SRAM macros. The large build is synthesized and timed only.
+Layout runs on the small build whole, from one flow configuration and one constraint file. The small
+build is the reduced size of the design. It holds every unit and a slot whose array is built from SRAM
+macros. The large build is synthesized and timed at full size, and is not laid out.
 
 ## Measured results
 
-Each target is the requirements' figure.
+Each target is the figure of the requirements, or of the specification where it sets one (the March C-
+overhead and the bound of a full run). A target with no recorded figure says so.
 
 | result | target | measured | make target |
 |---|---|---|---|
-| core clock at the slow corner, synthesis | 425 MHz (2,353 ps), no negative setup slack | met in both builds: large +167.7 ps, small +80.8 ps, no negative slack; synthesis's layout estimates +5 ps and +12 ps | `make synth-large`, `make synth-small` |
-| layout of the small build whole, 2,353 ps and 20,000 ps at the slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | every net routed, 0 DRC violations, setup +756.80 ps (slow) and +1,367.38 ps (fast), hold +34.47 ps (slow) and +17.62 ps (fast), synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
-| synthesized netlist of the small build | one top-level test passes, every control output known after reset from X | `smoke` and `diag_full_rate` pass, every control output known and boot done 2,334 clocks after reset | `make gate-small` |
-| March C- on the 4,096-word array, large build | 10N+32 cycles from START | 10N+29 in the raw view (diagnosis) and the repaired view (production), counted from the START packet's last word entering the port | `make test-top` (`march_c_budget`) |
-| frame lock after 100,000 corrupted packets per port | 99.9% within 520 words | 100.000% on both ports, worst 509 words | `make test-framer-long` |
-| repair rate on 20,000 random repairable maps | 99% of the exhaustive solver | 99.88% | `make test-ra-long` |
-| repair rate through the whole flow at top level, large build | 99% of the exhaustive solver | 100.00% (320 of 320 repairable maps) | `make test-top-long` (`repair_rate_top`) |
-| scan load with MISR unload, large build | 95% of the payload bits | 95.66% with 64-bit chains and 97.50% with 512-bit chains. With a READ_STATUS from the TAP as often as it carries one, 94.85% with 64-bit chains (missed, listed) and 97.45% with 512-bit chains | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
-| full large-build run | 110% of the model's lower bound | 100.1% at budget 2048, 100.2% at 1000, 100.6% at 4096 | `make test-top-long` (`full_run_bound`) |
-| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | small build 98.76% of lines and 97.61% of branches, 231 of 234 cover points hit and the 3 others listed as known misses; the large build's `make coverage-long` has not run (listed) | `make coverage`, `make coverage-long` |
-| formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 28 tasks of the CI list pass (depths in doc/formal.rst); in `make formal-long` 7 of 9 pass and 2 reached their time limits undecided on a loaded machine (listed) | `make formal`, `make formal-long` |
+| core clock, synthesis of both builds at full size, slow corner | 425 MHz (2,353 ps), no negative setup slack | met. Worst setup slack +167.7 ps in the large build and +80.8 ps in the small build, no failing endpoint. Synthesis's own estimate of the layout leaves +5 ps and +12 ps | `make synth-large`, `make synth-small` |
+| layout of the small build whole, `clk` at 2,353 ps and `tck` at 20,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, a minimum and maximum delay on every port, routed netlist equal to the RTL | met. 0 of 525,263 nets unrouted, 0 DRC violations, setup +756.80 ps (slow) and +1,367.38 ps (fast), hold +34.47 ps (slow) and +17.62 ps (fast), no port without both delays, synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
+| synthesized netlist of the small build | one top-level test passes, every control output known after reset from X | met. `smoke` and `diag_full_rate` pass, and the netlist leaves reset from X with every control output known and finishes boot. The large build's netlist has not been simulated | `make gate-small` |
+| March C- on the 4,096-word array, large build | 10N plus at most 32 cycles from START to DONE, in both views | `march_c_budget` checks the limit in both views and passed in the last CI run. The overhead it measured is not recorded in the test plan | `make test-top` (`march_c_budget`) |
+| repair rate on 20,000 random repairable fault maps from a fixed seed | at least 99% of the exhaustive solver | 99.88% (24 maps missed, each needing a failing spare line) | `make test-ra-long` |
+| repair rate through analysis, repair and rerun at top level, large build | at least 99% of the exhaustive solver | no figure recorded. `repair_rate_top` runs 320 maps and is not a known failure | `make test-top-long` (`repair_rate_top`) |
+| frame lock after 100,000 corrupted packets per port | at least 99.9% within two longest packets (520 words) | counted to the sync word of the first good packet accepted, as the bench checks: 100.000% on the TAP port, and the parallel port's figure is not recorded. Counted to that packet's CRC word: 99.654% on the parallel port (worst 754 words), below the target (listed), and 100.000% on the TAP port | `make test-framer-long` |
+| scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
+| full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | no figure recorded. `full_run_bound` checks the limit at three budgets and is not a known failure | `make test-top-long` (`full_run_bound`) |
+| lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI run lint and elab passed and the tests passed 5,298 checks. In the long list `scan_efficiency_status_reads` fails, for the scan target below (listed) | `make lint`, `make elab`, `make test` |
+| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | small build 98.76% of lines (794 of 804) and 97.61% of branches (1,468 of 1,504), 231 of 234 cover points hit and the 3 others listed as known misses, from the last CI run's data with seed 2 of `reset_alone_first_cycle` added, which CI now runs. The large build's `make coverage-long` has not run (listed) | `make coverage`, `make coverage-long` |
+| formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 28 proofs of the CI list passed in the last CI run (depths in doc/formal.rst). In the last `make formal-long` 7 of 9 passed, and `ring_router:path_small` and `ring_router:tails_deep` reached their time limits undecided (listed) | `make formal`, `make formal-long` |
 | mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 45 rows: 39 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate) | `make mutants` |
+| protocol models | each model within five minutes | the ring model took 245 s of its 300 s limit (4,477,587 states). Both models' results are in doc/protocol_models.rst | `make model` |
 | CI time | half an hour on 8 cores, 90 minutes on 2 cores, at most 9,000 s of processor time | missed: on 2 cores 104 minutes and 11,723 s of processor time (test stage 4,275 s wall and 7,949 s processor, proofs 307 s and 608 s, mutants 1,567 s and 3,034 s); no whole run on 8 cores of the final lists (listed) | `.ci/run` |
 
-Every figure comes from a run of the current RTL. The long list (`make test-top-long`) ran whole and
-passed, 118 tests, with `scan_efficiency_status_reads` as its one known failure. The CI figures come
-from one `.ci/run` on a clean clone pinned to 2 cores.
-
-The known issues, with every missed target, unmet check and waiver, are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The CI figures come from one `.ci/run` on a clean clone pinned to 2 cores, and the other figures from
+the runs that the timing notes, the formal proofs document and the test plan describe. Every missed
+target, unmet check, waiver and run not made is listed in [doc/known_issues.rst](doc/known_issues.rst).
