@@ -1,9 +1,9 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target, a feature not complete or a weakness found by a probe or
-by reading, with its reason. Work may land with these, but a release has every feature and no known
-data corruption or hang.
+These are the missed targets, unmet checks, waivers and runs not made of release 1.0, and the
+weaknesses found by probes or by reading, each with its reason. Every feature of the specification is
+built, and none of the issues below corrupts data or hangs the block.
 
 Sign-off not complete
 ---------------------
@@ -14,8 +14,8 @@ Sign-off not complete
   tree may bring the clock of the launching flops outside at most that much earlier than the reference
   leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
   and that bound has not been checked.
-- The proof of the synthesized netlist against the RTL took 355 s in the last ``make pnr`` and
-  1,283 s and 12.7 GB of memory in the run before. An earlier run ended with no answer after 4,000 s
+- The proof of the synthesized netlist against the RTL took 355 s and 11.9 GB of memory in the last
+  ``make pnr``, and 1,283 s and 12.7 GB of memory in the run before. An earlier run ended with no answer after 4,000 s
   on a loaded machine, when its guide through the synthesis stages passed its share of time, memory
   or disk. We did not find which, so the proof can end open again on a busy machine, and
   ``make pnr`` then fails.
@@ -48,22 +48,31 @@ Targets
   TAP command has gone. The loads stall for that time, about 22 port clocks a read over the rate
   without reads. Letting the TAP command go ahead of a capture parked after it, with one load passed
   behind that capture, removes the stall only if every node has room to stage that load. The
-  injection bench's ring model stages nothing and hangs with that rule (seeds 8, 10 and 12 of a trial
-  run), so it was not adopted.
+  injection bench's ring model stages nothing, and with that rule it stopped making progress (seeds 8,
+  10 and 12 of a trial run), so the rule was not adopted.
 - CI misses its time aims. One ``.ci/run`` on a clean clone pinned to 2 cores (``taskset -c 0,1``)
   took 89 s for lint, 5 s for elab, 4,275 s of wall time and 7,949 s of processor time for the test
   stage (5,298 checks passed), 307 s and 608 s for the proofs, and 1,567 s and 3,034 s for the
-  mutants, so about 104 minutes in all against the aim of 90 minutes, and the stages' processor time
-  adds up to about 11,700 s against the aim of 9,000 s. Its coverage report failed on two cover
+  mutants, so 104 minutes 20 s in all against the aim of 90 minutes, and the stages' processor time
+  adds up to 11,723 s against the aim of 9,000 s. Its coverage report failed on two cover
   points (a parallel word in a clock of a TAP reset, and in the clock after), which seed 1 of
   ``reset_alone_first_cycle`` no longer reaches on the current egress. Seed 2 of that test reaches
   both and is back in CI, and the report passes on that run's data with seed 2 added. A whole run on
   8 cores has not been made on the current lists. The top-level tests take 6,353 s of the test
-  stage, and about half of a top-level test's time goes to two functions of the simulator's runtime
+  stage's processor time, and about half of a top-level test's time goes to two functions of the simulator's runtime
   that every assertion evaluation calls (the assertion control checks). Link-time optimization of
   the model and runtime saved about 8% on two tests and the binary then crashed at exit, so it was
   not adopted. The mutant stage builds plain models, so it shares no compiled objects with the test
   stage's coverage builds.
+- The frame-lock figure counts words up to the sync word of the first good packet that is accepted,
+  and the bench fails below 99.9% by that count. Counted up to that packet's CRC word instead, the
+  parallel port reaches 99.654% within 520 words (worst 754 words), which is below the target of
+  99.9%. The TAP port reaches 100.000% either way (``make test-framer-long`` on the current RTL). The
+  parallel port's figure by the bench's own count is not recorded in the test plan.
+- The test plan records no figure for the full large-build run against 110% of the model's bound
+  (``full_run_bound``), for the top-level repair rate (``repair_rate_top``) or for the March C-
+  overhead (``march_c_budget``). Each test checks its target, and none is on the list of known
+  failures. ``march_c_budget`` passed in the last CI run, and the other two run in the long list.
 
 Proofs
 ------
@@ -95,10 +104,11 @@ Proofs
   ``ring_router:tails_deep`` its 3,600 s limit with step 19 undecided, so the list failed. Both had
   passed on the same RTL in an earlier run. The other seven proofs passed, among them
   ``async_fifo:reach``, whose cover is now searched from step 64 and is reached at step 66.
-- In the last ``make formal`` on that loaded machine, ``fail_slot:check`` and
-  ``power_sched:reach`` reached their 300 s limits. Both now run on faster engines (abc's dc2 ahead of
-  pdr, and boolector) and passed alone in 247 s and 207 s of wall time on the same machine. The CI
-  list has not been run whole since the change.
+- In a run of the CI list on that loaded machine (``make formal FORMAL_JOBS=1``), ``fail_slot:check``
+  and ``power_sched:reach`` reached their 300 s limits. Both now run on faster engines (abc's dc2
+  ahead of pdr, and boolector), and the whole CI list passed with them in the 2-core run of
+  ``.ci/run`` (78 s and 100 s of wall time). A CI proof can still reach its limit on a machine that
+  is loaded several times over.
 - The power scheduler's budget and wait proofs run on an 8-array proof build. The 16-array induction
   did not finish in 300 s, with either induction or abc pdr. Rank writes are free in the budget and
   grant proofs, so the pick order is checked only in simulation, and the wait bound holds for a lone
@@ -107,14 +117,27 @@ Proofs
   framer checker's reference parse.
 - The fail slot, framer, merge, grant and wait proofs have not been run against a planted fault.
 
-Mutants
+Waivers
 -------
 
-- Two rows are waived, M51 and M52. They carry the faults of M26 (a generate loop one entry too long)
-  and M40 (a negated elaboration check), which had left the table because slang, and for M40 also
-  synthesis, refuse them. Both survived every test while they could still be built by the simulator
-  alone, and they are back as waived rows because neither a test nor a proof can take a design that
-  does not elaborate.
+- Two rows are waived, M51 and M52, the most the table allows. M51 runs the power scheduler's pick
+  loop one array past the end, as M26 did to the loop that held that job before the pick was
+  rewritten, and slang refuses it in every build. M52 negates the router's check on its response
+  buffer size, as M40 did, and slang and synthesis refuse it. M26 and M40 had left the table because
+  they do not build. Both came back as waived rows because neither a test nor a proof can take a
+  design that does not elaborate.
+- Lint has one waiver file-wide, for constants of the shared packages that a unit does not read, and
+  in-line waivers of unused signals around field views of whole words and ports sized for the widest
+  array. The in-line waiver on the ring router's ``forward_route`` and ``forward_command`` states no
+  reason. Those two are field views of the forwarded word, of which the router reads only some
+  fields.
+- Coverage excludes five pieces of code that the design cannot reach: the default arms of the
+  redundancy search, the march sequencer and the node controller's command state machine, whose
+  every encoding is named or never assigned, the repair controller's arm for an opcode it never
+  receives, and the node decoder's constant functions, which run only at elaboration. Each entry
+  gives its reason in ``dv/coverage/exclusions.vlt``.
+- The timing exceptions are the paths between ``clk`` and ``tck``, held to one core period, and the
+  paths of ``rst_n`` and ``trst_n``, which are false. Their reasons are in the timing notes.
 - M13 and M14 (``if (!!trst_n)``) left the table because slang does not parse them. They were killed
   when they last ran. The draw now removes a leading negation instead of doubling it. The lines of
   M21, M33 and M10 are gone after the scan staging change, the scan engine change and the FIFO
@@ -186,6 +209,9 @@ Tests
   harness's random TCK ratios, so an error packet cannot be made reliably faster than the command.
   ``irq_lag`` checks the rise of ``irq_fail`` after a failing read only within a bound, because the
   failed flag is not seen at the pins.
+- The pipeline model's case of a row counted once across an element boundary, with a STOP at that
+  boundary, has no test. Every top-level run compares the counters with the model at DONE, but no
+  test places a STOP there.
 - The pipeline model's case of a READ_FAIL command lost before the node and sent again with the same
   sequence number, which must be answered DUPLICATE, has no top-level test. ``read_fail_lost`` drops
   only responses and reads again with an acknowledge of zero.
@@ -230,10 +256,6 @@ Weaknesses found by reading or by probes
 - The ring protocol model took 245 s (4,477,587 states) against its 300 s limit, and earlier runs
   took up to 279 s on a loaded machine. Only its second scan packet may now end in an aborted tail.
   With every packet free to abort it passed with 6,541,830 states in 353 s.
-- The frame-lock figure counts words up to the sync word of the first good packet that is accepted.
-  Counted up to that packet's CRC word instead, the parallel port reaches 99.654% within 520 words
-  (worst 754 words), which is below the target of 99.9%. The TAP port reaches 100.000% either way
-  (``make test-framer-long`` on the current RTL).
 - A functional read steers its spare columns by the repair register in force when its data is on
   ``func_read_data``, while its spare row was chosen by the register in force when it was presented.
   A read across a change of the register (WRITE_REPAIR, APPLY_RA, a chain update or boot) can
