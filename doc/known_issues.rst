@@ -15,9 +15,9 @@ Sign-off not complete
   leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
   and that bound has not been checked.
 - The proof of the synthesized netlist against the RTL took 355 s and 11.9 GB of memory in the last
-  ``make pnr``, and 1,283 s and 12.7 GB of memory in the run before. An earlier run ended with no answer after 4,000 s
-  on a loaded machine, when its guide through the synthesis stages passed its share of time, memory
-  or disk. We did not find which, so the proof can end open again on a busy machine, and
+  ``make pnr``, and 1,283 s and 12.7 GB of memory in the run before. An earlier run ended with no answer
+  after 4,000 s on a loaded machine, when its guide through the synthesis stages passed its share of
+  time, memory or disk. We did not find which, so the proof can end open again on a busy machine, and
   ``make pnr`` then fails.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
@@ -50,20 +50,19 @@ Targets
   behind that capture, removes the stall only if every node has room to stage that load. The
   injection bench's ring model stages nothing, and with that rule it stopped making progress (seeds 8,
   10 and 12 of a trial run), so the rule was not adopted.
-- CI misses its time aims. One ``.ci/run`` on a clean clone pinned to 2 cores (``taskset -c 0,1``)
-  took 89 s for lint, 5 s for elab, 4,275 s of wall time and 7,949 s of processor time for the test
-  stage (5,298 checks passed), 307 s and 608 s for the proofs, and 1,567 s and 3,034 s for the
-  mutants, so 104 minutes 20 s in all against the aim of 90 minutes, and the stages' processor time
-  adds up to 11,723 s against the aim of 9,000 s. Its coverage report failed on two cover
-  points (a parallel word in a clock of a TAP reset, and in the clock after), which seed 1 of
-  ``reset_alone_first_cycle`` no longer reaches on the current egress. Seed 2 of that test reaches
-  both and is back in CI, and the report passes on that run's data with seed 2 added. A whole run on
-  8 cores has not been made on the current lists. The top-level tests take 6,353 s of the test
-  stage's processor time, and about half of a top-level test's time goes to two functions of the simulator's runtime
-  that every assertion evaluation calls (the assertion control checks). Link-time optimization of
-  the model and runtime saved about 8% on two tests and the binary then crashed at exit, so it was
-  not adopted. The mutant stage builds plain models, so it shares no compiled objects with the test
-  stage's coverage builds.
+- CI misses its time aims. One ``.ci/run`` on a clean clone pinned to 2 cores (``taskset -c 0,1``) took
+  89 s for lint, 5 s for elab, 4,275 s of wall time and 7,949 s of processor time for the test stage
+  (5,298 checks passed), 307 s and 608 s for the proofs, and 1,567 s and 3,034 s for the mutants, so 104
+  minutes 20 s in all against the aim of 90 minutes, and the stages' processor time adds up to 11,723 s
+  against the aim of 9,000 s. Its coverage report failed on two cover points (a parallel word in a clock
+  of a TAP reset, and in the clock after), which seed 1 of ``reset_alone_first_cycle`` no longer reaches
+  on the current egress. Seed 2 of that test reaches both and is back in CI, and the report passes on
+  that run's data with seed 2 added. A whole run on 8 cores has not been made on the current lists. The
+  top-level tests take 6,353 s of the test stage's processor time, and about half of a top-level test's
+  time goes to two functions of the simulator's runtime that every assertion evaluation calls (the
+  assertion control checks). Link-time optimization of the model and runtime saved about 8% on two tests
+  and the binary then crashed at exit, so it was not adopted. The mutant stage builds plain models, so
+  it shares no compiled objects with the test stage's coverage builds.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted,
   and the bench fails below 99.9% by that count. Counted up to that packet's CRC word instead, the
   parallel port reaches 99.654% within 520 words (worst 754 words), which is below the target of

@@ -128,10 +128,11 @@ Top-level tests run on both builds unless a build is named. Each test names the 
 covers, where it covers one.
 
 CI runs the list ``dv/tests/cases/top_ci.txt`` and ``make test-top-long`` runs
-``dv/tests/cases/top_long.txt``, and every test stands in one of them on each build. On the small build
-CI runs every test but ``scan_longest_chain`` and ``scan_count_saturation``, which run past a minute
-each. On the large build CI runs the tests of what only that build has, and the rest of its runs are
-in the long list:
+``dv/tests/cases/top_long.txt``, and every test stands in one of them on each build it runs on. Five
+tests run on the large build alone (``march_c_budget``, ``full_run_bound``, ``repair_rate_top``,
+``scan_efficiency`` and ``scan_efficiency_status_reads``). On the small build CI runs every other test
+but ``scan_longest_chain`` and ``scan_count_saturation``, which run past a minute each. On the large
+build CI runs the tests of what only that build has, and the rest of its runs are in the long list:
 
 - ``smoke``, ``smoke_every_node`` and ``smoke_root_status`` on 16 nodes and 64 arrays, and
   ``ram_instances`` on every array shape,
@@ -380,18 +381,18 @@ reset or the clock after, and seeds 2 to 6 each do.
 Formal proofs
 -------------
 
-``make formal`` runs the short list of 29 SymbiYosys proofs (framer and its CRC form, fail slot,
-FIFOs, the asynchronous FIFO's order and its clearing by a reset or flush of either side, merge table, ring router credits, response order,
-command path, scan tail order, command head stalls and response progress, and the power scheduler's
-grants, budget and wait bound) and is part of CI. ``make formal-long`` runs the deeper proofs. Under
-a fair link (a credit back at least every 2 clocks while downstream holds a word, node responses of
-at most 66 words) a passing response word leaves a ring router within N = 804 clocks of entering its
-buffer, proved for every reachable state. On the command channel only the head of each copy of the
-buffer is bounded (3 clocks forward, 6 clocks to the node, with the node also taking a word within
-2 clocks and holding scan_hold for at most 2), and no bound is proved for a word behind it. The properties,
-depths, results and limits are in ``doc/formal.rst``. Each property also exists as concurrent SVA in
-the bound checkers, which every simulation runs, except the CRC form equality, which is about two
-functions and not about the design.
+``make formal`` runs the CI list of 28 SymbiYosys proofs (framer and its CRC form, fail slot, FIFOs, the
+asynchronous FIFO's order to a bounded depth and its clearing by a reset or flush of either side, merge
+table, ring router credits, response order, command path, scan tail order, command head stalls and
+response progress, and the power scheduler's grants, budget and wait bound) and is part of CI.
+``make formal-long`` runs the deeper proofs. Under a fair link (a credit back at least every 2 clocks while
+downstream holds a word, node responses of at most 66 words) a passing response word leaves a ring
+router within N = 804 clocks of entering its buffer, proved for every reachable state. On the command
+channel only the head of each copy of the buffer is bounded (3 clocks forward, 6 clocks to the node,
+with the node also taking a word within 2 clocks and holding scan_hold for at most 2), and no bound is
+proved for a word behind it. The properties, depths, results and limits are in ``doc/formal.rst``. Each
+property also exists as concurrent SVA in the bound checkers, which every simulation runs, except the
+CRC form equality, which is about two functions and not about the design.
 
 Mutants
 -------
@@ -485,7 +486,8 @@ its outcome and processor time, and the number killed, proved equivalent, waived
    * - M12
      - fail
      - ``top:small:bp1_data_stop:1``
-     - killed, READ_STATUS of node 3 slot 3 stopped with cause 0 at element 1 op 0 row 23, a cause the model does not allow
+     - killed, READ_STATUS of node 3 slot 3 stopped with cause 0 at element 1 op 0 row 23, a cause the
+       model does not allow
    * - M15
      - common
      - ``tap:fifo:fifo:1``
@@ -497,7 +499,8 @@ its outcome and processor time, and the number killed, proved equivalent, waived
    * - M17
      - node
      - ``top:small:smoke:2``
-     - killed, parallel response to CLEAR_STATUS seq=28 len=0 status=OK route=0c000200 differs from the model
+     - killed, parallel response to CLEAR_STATUS seq=28 len=0 status=OK route=0c000200 differs from the
+       model
    * - M18
      - root
      - ``top:small:smoke:2``
@@ -537,7 +540,8 @@ its outcome and processor time, and the number killed, proved equivalent, waived
    * - M29
      - array
      - ``slice:large:all:1``
-     - killed, slice ``functional_across_reset``: functional read of row 36 in the reset returns wrong data
+     - killed, slice ``functional_across_reset``: functional read of row 36 in the reset returns wrong
+       data
    * - M30
      - root
      - ``top:small:smoke:2``
@@ -815,8 +819,8 @@ simulation with the checkers carries them and no synthesis list reads them. Wher
 "every", the points come from generate loops indexed by the specification's own code (opcode, status
 code, array state, stop cause, address order, background, operation kind), so a point name such as
 ``tmb_framer_cover.g_port[1].g_opcode[17].g_known.cp_accepted`` reads as START accepted on the TAP
-port. ``dv/coverage/cover_points.txt`` lists all 234 points with their plan item, and ``make
-coverage-report`` checks each of them.
+port. ``dv/coverage/cover_points.txt`` lists all 234 points with their plan item, and
+``make coverage-report`` checks each of them.
 
 .. list-table:: Cover modules
    :header-rows: 1
@@ -880,10 +884,9 @@ bench serves both.
 Measured
 ~~~~~~~~
 
-The report of the run above counts 226 of the 234 points hit in the large build and 231 in the
-small build. Every point missed in a build is listed with its reason in
-``dv/coverage/known_misses.txt``. NOT_SUPPORTED is never produced, because every opcode that the
-framer accepts has an arm at the node and at the root. The framer holds its response state only when
-both response slots are full after a failed check, or for one clock after a header error, and no CI
-test puts a core reset there.
+The report of the run above counts 231 of the 234 points hit in the small build. Every point missed in a
+build is listed with its reason in ``dv/coverage/known_misses.txt``. NOT_SUPPORTED is never produced,
+because every opcode that the framer accepts has an arm at the node and at the root. The framer holds
+its response state only when both response slots are full after a failed check, or for one clock after a
+header error, and no CI test puts a core reset there.
 
