@@ -352,7 +352,7 @@ Proofs
      - Every acknowledge that ends the second request of a clear, or lets a side run, answers a
        request seen after the latest clear began.
      - abc bmc3, multiclock
-     - bounded, 40 global steps, in neither list (see Deep and undecided proofs)
+     - bounded, 40 global steps, in neither list and not run (see Results)
 
 Results
 -------
@@ -598,7 +598,6 @@ and each failed as it must:
   longer close its induction).
 - tmb_ring_router, response credits ignored (``ring_router:full`` found a counterexample at step 7),
   and the response buffer not popped on a last word (``ring_router:order`` found one at step 4).
-
 - tmb_ring_buffer, a unicast to the node itself also forwarded (``ring_router:path`` found a
   counterexample at step 5), and the local copy told to skip scan packets (step 7).
 - tmb_ring_router, the arbiter never marking a node response as served, so node responses can

@@ -76,7 +76,7 @@ Targets
 Proofs
 ------
 
-- ``framer:deep`` is bounded at 12 clocks; depth 13 was undecided after 17 minutes.
+- ``framer:deep`` is bounded at 12 clocks, because depth 13 was undecided after 17 minutes.
 - The merge table's answer is proved to depth 18 only, with no induction (``merge:deep``). One run
   by hand passed every step up to 19 in 35 minutes and reached its 50-minute limit in step 20.
 - The ring router's command path (delivered or forwarded once, in order and unchanged) is bounded: 12

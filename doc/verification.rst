@@ -193,7 +193,7 @@ reset or the clock after, and seeds 2 to 6 each do.
    * - ``read_fail_lost``
      - READ_FAIL responses dropped by the harness, the fail stream still complete (L3)
    * - ``stop_resume_stream``
-     - stops by command, stop on fail and breakpoints, resumed; the fail stream equals the
+     - stops by command, stop on fail and breakpoints, resumed. The fail stream equals the
        uninterrupted run (invariant, L9)
    * - ``tap_full_fifo``
      - words sent through the TAP while the inbound FIFO is full, every packet intact (O5)
@@ -206,7 +206,7 @@ reset or the clock after, and seeds 2 to 6 each do.
    * - ``budget_refused``
      - a budget write below a started array's weight is refused (L6)
    * - ``power_budget``
-     - random starts under random budgets; the scheduler assertion holds (B5)
+     - random starts under random budgets, with the scheduler assertion holding (B5)
    * - ``full_run_bound``
      - large build, every array run at three budgets with ranks from the model's packing, within 110%
        of the model's lower bound (B3, B4)
@@ -773,7 +773,7 @@ state machine whose unused encodings are never assigned. Gaps are closed with te
 exclusion, and a cover point that no test hits yet is listed as a known miss. The entries go
 by line number, so each names the text of its first line, and the report fails when that line no
 longer holds it. Cover points are the labelled cover properties (``cp_*``) of the bound
-``rtl/sva/tmb_*_cover.sv`` modules, listed as ``module.label`` with their plan item in
+``rtl/sva/tmb_*_cover.sv`` modules, listed as ``module.label`` with their item in
 ``dv/coverage/cover_points.txt``. A point that is not in the data fails the report. A point known to
 be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
 and the reason, and is then printed as a known miss.
@@ -802,24 +802,24 @@ issues say.
 Cover points
 ------------
 
-The plan asks for these cover points:
+We cover these points:
 
 - Every opcode accepted on each port, and every status code produced.
 - Every header check, every later check and every giving-up path in each framer state.
-- Multicast with one, several and all nodes; the merge table full.
+- Multicast with one, several and all nodes, and the merge table full.
 - Every array state and every transition between them, every stop cause.
-- Every address order, background, operation kind and polarity; raw and repaired view; diagnosis and
-  production mode; FIFO full in each mode.
+- Every address order, background, operation kind and polarity, the raw and the repaired view,
+  diagnosis and production mode, and a full fail FIFO in each mode.
 - A spare row and a spare column in use, a breakpoint on a remapped row.
 - Each reset in each framer state, and an access in the first cycle after each reset.
 
 They are concurrent SVA ``cover property`` statements in cover modules bound to the RTL beside the
 checkers (``rtl/sva/tmb_*_cover.sv``). They sit in the same ``rtl/sva`` file lists, so every
-simulation with the checkers carries them and no synthesis list reads them. Where the plan says
+simulation with the checkers carries them and no synthesis list reads them. Where an item says
 "every", the points come from generate loops indexed by the specification's own code (opcode, status
 code, array state, stop cause, address order, background, operation kind), so a point name such as
 ``tmb_framer_cover.g_port[1].g_opcode[17].g_known.cp_accepted`` reads as START accepted on the TAP
-port. ``dv/coverage/cover_points.txt`` lists all 234 points with their plan item, and
+port. ``dv/coverage/cover_points.txt`` lists all 234 points with their item, and
 ``make coverage-report`` checks each of them.
 
 .. list-table:: Cover modules
@@ -828,7 +828,7 @@ port. ``dv/coverage/cover_points.txt`` lists all 234 points with their plan item
    * - module
      - bound to
      - points
-     - plan items
+     - items
    * - ``tmb_framer_cover``
      - ``tmb_framer``
      - 143
