@@ -352,7 +352,7 @@ Proofs
      - Every acknowledge that ends the second request of a clear, or lets a side run, answers a
        request seen after the latest clear began.
      - abc bmc3, multiclock
-     - bounded, 40 global steps, in neither list and not run (see Results)
+     - bounded, 40 global steps, in neither list
 
 Results
 -------
