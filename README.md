@@ -63,8 +63,10 @@ Each node holds the units below.
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is in
 [doc/design.rst](doc/design.rst), the test plan in [doc/verification.rst](doc/verification.rst), the
-timing in [doc/timing.rst](doc/timing.rst) and the proofs in [doc/formal.rst](doc/formal.rst). The
-register header for software is [include/tmb_regs.h](include/tmb_regs.h).
+timing in [doc/timing.rst](doc/timing.rst), the proofs in [doc/formal.rst](doc/formal.rst), the
+protocol models in [doc/protocol_models.rst](doc/protocol_models.rst) and the design review in
+[doc/design_review.rst](doc/design_review.rst). The register header for software is
+[include/tmb_regs.h](include/tmb_regs.h).
 
 ## Features
 
@@ -90,8 +92,8 @@ register header for software is [include/tmb_regs.h](include/tmb_regs.h).
   pipelined compare.
 - Per-array fail FIFOs with slot reservation in diagnosis mode, stop by drain and exact resume, and
   saturating fail counters.
-- A power scheduler at the root with a programmable budget and ranks, granting one array every two
-  clocks.
+- A power scheduler at the root with a programmable budget and ranks, granting at most one array every
+  two clocks.
 - Redundancy analysis: must-repair lines and a failing-cell table per array during the test, then a
   search of 24 candidate allocations (the six orders of spare types on both spares of each kind),
   pipelined one candidate per clock and 41 clocks per array.
