@@ -50,6 +50,8 @@ Targets
   behind that capture, removes the stall only if every node has room to stage that load. The
   injection bench's ring model stages nothing, and with that rule it stopped making progress (seeds 8,
   10 and 12 of a trial run), so the rule was not adopted.
+- The scan target is measured with MISR unload only. Compare-mode unload, in which the vectors of a
+  packet alternate stimulus and expected data, is not measured against 95%.
 - CI misses its time aims. One ``.ci/run`` on a clean clone pinned to 2 cores (``taskset -c 0,1``) took
   89 s for lint, 5 s for elab, 4,275 s of wall time and 7,949 s of processor time for the test stage
   (5,298 checks passed), 307 s and 608 s for the proofs, and 1,567 s and 3,034 s for the mutants, so 104
