@@ -140,8 +140,9 @@ macros. The large build is synthesized and timed at full size, and is not laid o
 
 ## Measured results
 
-Each target is the figure of the requirements, or of the specification where it sets one (the March C-
-overhead and the bound of a full run). A target with no recorded figure says so.
+Each target is the figure of the Tetrad-MBIST requirements (Targets, and Verification and sign-off),
+or of the specification where it sets one (the March C- overhead and the bound of a full run). A target
+with no recorded figure says so.
 
 | result | target | measured | make target |
 |---|---|---|---|
