@@ -878,12 +878,14 @@ module tb_tap;
       join
     end
 
-    // TCK stopped in five states, with an event of each kind while it stands
-    for (int round = 0; round < 50; round++) begin
+    // TCK stopped in six states, with an event of each kind while it stands. The host goes straight
+    // to Capture-DR when TCK restarts, so the first capture falls on the first to the fifth rising
+    // edge: Capture-DR 1, Select-DR-Scan 2, Run-Test/Idle and Update-DR 3, Exit1-DR 4, Pause-DR 5.
+    for (int round = 0; round < 60; round++) begin
       int stop_state;
       int event_kind;
-      stop_state = round % 5;
-      event_kind = (round / 5) % 5;
+      stop_state = round % 6;
+      event_kind = (round / 6) % 5;
       boot_delay = $urandom_range(60, 1);
       if (event_kind == 1) begin
         boot_hold = 1'b1;
@@ -907,7 +909,8 @@ module tb_tap;
           step(1'b0);
         end
         3: step(1'b0);
-        default: step(1'b1);
+        4: step(1'b1);
+        default: ;  // left in Exit1-DR, where the scan ended
       endcase
       unique case (event_kind)
         0: repeat ($urandom_range(3000, 20)) @(posedge clk);
