@@ -62,6 +62,19 @@ BENCH_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 # Models that run for minutes compile their per-clock code at -O1 in place of Verilator's -Os. On the
 # coverage models that took about a quarter less compile time and ran a little faster.
 MODEL_OPT := -MAKEFLAGS OPT_FAST=-O1
+
+# ASSERTION CONTROL
+# The runtime's assertion-control query rebuilds a mask on each call, and the models call it at every
+# evaluation of each assertion and cover point. Every Verilator bench links dv/sim/assert_control.cpp,
+# which keeps the answers until a control changes, through the linker's --wrap option.
+ASSERT_CONTROL_CALLS := _ZNK16VerilatedContext12assertCtlGetE23VerilatedAssertCtlQueryhh \
+  _ZN16VerilatedContextC1Ev _ZN16VerilatedContext8assertOnEb _ZN16VerilatedContext11assertOnSetEhh \
+  _ZN16VerilatedContext13assertOnClearEhh _ZN16VerilatedContext9assertCtlEjhh \
+  _ZN16VerilatedContext11commandArgsEiPPKc _ZN16VerilatedContext14commandArgsAddEiPPKc
+COMMA := ,
+ASSERT_CONTROL := $(CURDIR)/dv/sim/assert_control.cpp \
+  $(foreach symbol,$(ASSERT_CONTROL_CALLS),-LDFLAGS -Wl$(COMMA)--wrap=$(symbol))
+
 -include $(sort $(wildcard dv/tb/*/bench.mk))
 
 # The top-level suite is the longest target, so it starts first

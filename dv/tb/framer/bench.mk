@@ -24,7 +24,7 @@ FRAMER_DEFINE_small := -DFRAMER_BUILD_SMALL
 # Builds the bench for one package list into $(1)
 define framer_build
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -Wno-fatal --cc --exe --build --assert -j 2 $(COVERAGE_FLAGS) -Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS) -Wno-fatal --cc --exe --build --assert -j 2 $(COVERAGE_FLAGS) $(ASSERT_CONTROL) -Mdir $(@D) \
 		-f rtl/pkg_$(1).f $(FRAMER_SOURCES) --top-module tmb_framer_bench \
 		-CFLAGS "-O2 -I$(CURDIR)/$(FRAMER_TB) $(FRAMER_DEFINE_$(1))" -LDFLAGS -lz \
 		$(FRAMER_CPP) -o Vtmb_framer_bench > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -46,7 +46,7 @@ define framer_run
 	exit $$status
 endef
 
-$(FRAMER_OUT)/sim-%/Vtmb_framer_bench: $(FRAMER_DEPS)
+$(FRAMER_OUT)/sim-%/Vtmb_framer_bench: $(FRAMER_DEPS) dv/sim/assert_control.cpp
 	$(call framer_build,$*)
 
 .PHONY: test-framer test-framer-long

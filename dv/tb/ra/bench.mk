@@ -8,9 +8,9 @@ RA_FILES := -f rtl/pkg_small.f -f rtl/if/if.f -f rtl/ra/ra.f -f rtl/sva/ra_sva.f
 RA_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/small/*.sv rtl/if/*.sv rtl/ra/* rtl/sva/tmb_ra_*_checker.sv \
 	rtl/sva/ra_sva.f dv/tb/ra/*) $(COVERAGE_DEPS)
 
-$(RA_OUT)/sim/Vtb_ra: $(RA_DEPS)
+$(RA_OUT)/sim/Vtb_ra: $(RA_DEPS) dv/sim/assert_control.cpp
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(RA_FILES) $(abspath dv/tb/ra/tb_ra.cpp) \
+	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(RA_FILES) $(abspath dv/tb/ra/tb_ra.cpp) \
 	  --top-module tb_ra -Mdir $(@D) -o Vtb_ra > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 .PHONY: build-ra test-ra test-ra-long

@@ -24,9 +24,9 @@ define repair_run
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0 -a $$pass -gt 0
 endef
 
-$(REPAIR_OUT)/sim/%/Vtb_repair: $(REPAIR_DEPS)
+$(REPAIR_OUT)/sim/%/Vtb_repair: $(REPAIR_DEPS) dv/sim/assert_control.cpp
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call REPAIR_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(call REPAIR_FILES,$*) \
 	  --top-module tb_repair -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 .PHONY: build-repair test-repair

@@ -45,14 +45,14 @@ define root_run
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 endef
 
-$(ROOT_OUT)/sim/%/Vtb_root: $(ROOT_DEPS)
+$(ROOT_OUT)/sim/%/Vtb_root: $(ROOT_DEPS) dv/sim/assert_control.cpp
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call ROOT_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(call ROOT_FILES,$*) \
 	  --top-module tb_root -Mdir $(@D)
 
-$(ROOT_OUT)/sim/inject/Vtb_inject: $(INJECT_DEPS)
+$(ROOT_OUT)/sim/inject/Vtb_inject: $(INJECT_DEPS) dv/sim/assert_control.cpp
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(INJECT_FILES) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(INJECT_FILES) \
 	  --top-module tb_inject -Mdir $(@D)
 
 .PHONY: test-root

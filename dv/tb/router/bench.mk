@@ -26,9 +26,9 @@ define router_run
 	@scripts/run_cases.sh router $(1) Vtb_router '$(2)' $(ROUTER_TESTS)
 endef
 
-$(ROUTER_OUT)/sim/%/Vtb_router: $(ROUTER_DEPS)
+$(ROUTER_OUT)/sim/%/Vtb_router: $(ROUTER_DEPS) dv/sim/assert_control.cpp
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call ROUTER_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(call ROUTER_FILES,$*) \
 	  --top-module tb_router -Mdir $(@D)
 
 .PHONY: test-router

@@ -31,9 +31,9 @@ define scan_run
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 endef
 
-$(SCAN_OUT)/sim/%/Vtb_scan: $(SCAN_DEPS)
+$(SCAN_OUT)/sim/%/Vtb_scan: $(SCAN_DEPS) dv/sim/assert_control.cpp
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(call SCAN_FILES,$*) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert $(BENCH_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(call SCAN_FILES,$*) \
 	  --top-module tb_scan -Mdir $(@D)
 
 .PHONY: build-scan test-scan

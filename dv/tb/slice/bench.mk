@@ -26,9 +26,9 @@ define slice_run
 	echo "$$line"; test $$status -eq 0
 endef
 
-$(SLICE_OUT)/sim/Vtb_slice: $(SLICE_DEPS)
+$(SLICE_OUT)/sim/Vtb_slice: $(SLICE_DEPS) dv/sim/assert_control.cpp
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert --timescale 1ns/1ps -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) \
 	  $(SLICE_FILES) --top-module tb -Mdir $(@D) -o Vtb_slice > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 

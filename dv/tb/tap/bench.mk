@@ -41,14 +41,14 @@ define tap_run
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0 -a $$pass -gt 0
 endef
 
-$(TAP_OUT)/sim/fifo/Vtb_async_fifo: $(TAP_DEPS)
+$(TAP_OUT)/sim/fifo/Vtb_async_fifo: $(TAP_DEPS) dv/sim/assert_control.cpp
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(TAP_FIFO_FILES) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(TAP_FIFO_FILES) \
 	  --top-module tb_async_fifo -Mdir $(@D)
 
-$(TAP_OUT)/sim/any/Vtb_tap: $(TAP_DEPS)
+$(TAP_OUT)/sim/any/Vtb_tap: $(TAP_DEPS) dv/sim/assert_control.cpp
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(TAP_FILES) \
+	$(VERILATOR) $(VFLAGS) --binary --timing --assert -j 0 $(MODEL_OPT) $(COVERAGE_FLAGS) $(ASSERT_CONTROL) $(TAP_FILES) \
 	  --top-module tb_tap -Mdir $(@D)
 
 .PHONY: test-tap

@@ -17,7 +17,8 @@ TOP_SOURCES := $(abspath $(wildcard dv/harness/*.cpp) dv/ram/sram_model.cpp dv/r
                  $(wildcard dv/model/*.cpp) $(wildcard dv/tests/top/*.cpp))
 TOP_DEPENDS := $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/ram/*.h dv/model/*.h dv/tests/top/*.h) include/tmb_regs.h \
                $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv dv/ram/*.sv dv/ram/ram.f) \
-               dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv dv/tb/top/bench.mk $(COVERAGE_DEPS)
+               dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv dv/tb/top/bench.mk dv/sim/assert_control.cpp \
+               $(COVERAGE_DEPS)
 TOP_CFLAGS := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/ram -I$(CURDIR)/dv/model -I$(CURDIR)/include -DTMB_CHECK_DPI
 TOP_TRACE ?=
 
@@ -48,7 +49,7 @@ $(TOP_BUILD)/%/Vtmb_harness_top: $(TOP_DEPENDS) dv/tmb_dv_%.f
 	  -fno-inline -MAKEFLAGS OPT_SLOW=-O0 $(MODEL_OPT) \
 	  --top-module tmb_harness_top \
 	  -Mdir $(TOP_BUILD)/$* -f dv/tmb_dv_$*.f dv/harness/tmb_harness_top.sv dv/harness/tmb_chain_damage.sv $(TOP_SOURCES) \
-	  -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz
+	  -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz $(ASSERT_CONTROL)
 
 $(TOP_BUILD)/sram_model_test: dv/ram/sram_model.cpp dv/ram/sram_model_test.cpp dv/ram/sram_model.h
 	mkdir -p $(TOP_BUILD)
