@@ -323,6 +323,121 @@ TMB_TEST(stop_at_end_sweep, 12000000) {
                   "STOP at offset " + std::to_string(arrival.offset) + " with a fail on the last read: cause " +
                       std::to_string(arrival.final_cause.at(other * 4)) + " at DONE, expected the fail");
   }
+
+  // Snapshots across the end of the failing run. STOP and READ_STATUS are packets of one length on
+  // one path, so a delay that puts the READ_STATUS in the first clock showing DONE puts a STOP there too.
+  const int array = other * 4;
+  struct Snapshot {
+    bool acted = false;
+    uint32_t state = 0;
+  };
+  int snapshots = 0;
+  int done_snapshots = 0;
+  auto snapshot = [&](int64_t stop_delay, uint64_t status_delay) {
+    Snapshot result;
+    session.clear(other, 1u << 0);
+    session.host[array] = HostStream{};
+    if (harness.cycle() % 2) harness.step(1);
+    const Packet start = bridge.request(to_node(other, 1u << 0), TMB_OP_START, {stop_on_fail, 0});
+    bridge.send(start);
+    harness.require(harness.wait_until([&] { return bridge.last_word_cycle() != 0; }, 2000), "the START never went in");
+    const bool stop_first = stop_delay >= 0 && static_cast<uint64_t>(stop_delay) <= status_delay;
+    uint64_t elapsed = 0;
+    auto send_at = [&](uint64_t delay, uint32_t route, uint32_t opcode) {
+      if (delay > elapsed) harness.step(delay - elapsed);
+      elapsed = std::max(elapsed, delay);
+      const Packet packet = bridge.request(route, opcode);
+      bridge.send(packet);
+      return packet;
+    };
+    Packet stop;
+    if (stop_first) stop = send_at(static_cast<uint64_t>(stop_delay), to_node(other, 1u << 0), TMB_OP_STOP);
+    const Packet status = send_at(status_delay, to_node(other), TMB_OP_READ_STATUS);
+    if (stop_delay >= 0 && !stop_first) stop = send_at(static_cast<uint64_t>(stop_delay), to_node(other, 1u << 0), TMB_OP_STOP);
+    bridge.wait(start);
+    const Packet answer = bridge.wait(status);
+    if (stop_delay >= 0) result.acted = bridge.wait(stop).status() == TMB_ST_OK;
+    harness.require(answer.status() == TMB_ST_OK && answer.payload.size() == 21, "READ_STATUS: " + answer.describe());
+
+    // DONE only with the final read's fail at point zero, STOPPED only by a STOP that acted, and no
+    // cause while the run goes on
+    const uint32_t word0 = Session::slot_word(answer.payload, 0, 0);
+    const uint32_t word1 = Session::slot_word(answer.payload, 0, 1);
+    result.state = field(word0, 0, 3);
+    const uint32_t cause = field(word0, 8, 3);
+    const std::string where = "array " + std::to_string(array) + ", READ_STATUS " + std::to_string(status_delay) +
+                              " clocks after the START" +
+                              (stop_delay >= 0 ? ", STOP " + std::to_string(stop_delay) + " (" +
+                                                     (result.acted ? "acted" : "refused") + ")"
+                                               : std::string(", no STOP"));
+    snapshots++;
+    switch (result.state) {
+      case TMB_ARRAY_DONE:
+        done_snapshots++;
+        harness.check(!result.acted && cause == TMB_STOP_FAIL && field(word0, 16, 7) == 0 && field(word1, 0, 12) == 0,
+                      where + ": DONE with stop cause " + std::to_string(cause) + " at element " +
+                          std::to_string(field(word0, 16, 4)) + " op " + std::to_string(field(word0, 20, 3)) + " row " +
+                          std::to_string(field(word1, 0, 12)) + ", expected cause 1 (fail) at point 0");
+        break;
+      case TMB_ARRAY_STOPPED:
+        harness.check(result.acted && cause == TMB_STOP_COMMAND,
+                      where + ": STOPPED with stop cause " + std::to_string(cause) + ", expected 4 by the STOP");
+        break;
+      case TMB_ARRAY_STOPPING:
+        harness.check(cause == TMB_STOP_NONE, where + ": STOPPING with stop cause " + std::to_string(cause) +
+                                                  ", expected none before the first stop of the run");
+        break;
+      case TMB_ARRAY_RUNNING:
+      case TMB_ARRAY_WAITING:
+        harness.check(cause == TMB_STOP_NONE, where + ": state " + std::to_string(result.state) +
+                                                  " with stop cause " + std::to_string(cause));
+        break;
+      default: harness.check(false, where + ": state " + std::to_string(result.state)); break;
+    }
+
+    // Resume to the end; the stream is the uninterrupted run's and the run ends on the fail
+    auto resume = [&](int which) { session.ok(to_node(which / 4, 1u << (which % 4)), TMB_OP_RESUME); };
+    session.run({array}, 400000, resume, 50);
+    session.check_stream(array);
+    const uint32_t final_word = Session::slot_word(session.status(other), 0, 0);
+    harness.check(field(final_word, 0, 3) == TMB_ARRAY_DONE && field(final_word, 8, 3) == TMB_STOP_FAIL,
+                  where + ": the run ended in state " + std::to_string(field(final_word, 0, 3)) + " with cause " +
+                      std::to_string(field(final_word, 8, 3)));
+    return result;
+  };
+
+  // First READ_STATUS delay that shows DONE, with no STOP
+  uint64_t running = 0;
+  uint64_t done = fail_edge + 64;
+  harness.require(snapshot(-1, running).state != TMB_ARRAY_DONE, "DONE right after the START");
+  harness.require(snapshot(-1, done).state == TMB_ARRAY_DONE, "not DONE 64 clocks after the last STOP that acts");
+  while (done - running > 1) {
+    const uint64_t middle = (running + done) / 2;
+    if (snapshot(-1, middle).state == TMB_ARRAY_DONE) {
+      done = middle;
+    } else {
+      running = middle;
+    }
+  }
+  harness.note("array " + std::to_string(array) + ": the first refused STOP is queued " + std::to_string(fail_edge) +
+               " clocks after the START, the first READ_STATUS showing DONE " + std::to_string(done));
+  harness.check(done > fail_edge, "READ_STATUS shows DONE at delay " + std::to_string(done) +
+                                      ", no later than the first refused STOP at " + std::to_string(fail_edge));
+
+  // Every STOP from the last that acts to past the DONE clock, each with READ_STATUS around that clock.
+  // A READ_STATUS queued just ahead of the STOP delays it, so acting is not compared with the sweep.
+  int acted = 0;
+  int refused_done = 0;
+  for (uint64_t stop_delay = fail_edge - 2; stop_delay <= done + 2; stop_delay++) {
+    for (uint64_t status_delay = done - 3; status_delay <= done + 2; status_delay++) {
+      const Snapshot seen = snapshot(static_cast<int64_t>(stop_delay), status_delay);
+      acted += seen.acted;
+      refused_done += !seen.acted && seen.state == TMB_ARRAY_DONE;
+    }
+  }
+  harness.note(std::to_string(snapshots) + " snapshots around the end of the failing run, " +
+               std::to_string(done_snapshots) + " of them DONE, " + std::to_string(acted) + " with a STOP that acted");
+  harness.check(acted > 0 && refused_done > 0, "no snapshot with a STOP that acted, or none DONE after a refused STOP");
   session.finish();
 }
 
