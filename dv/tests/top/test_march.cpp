@@ -266,6 +266,116 @@ TMB_TEST(read_fail_lost, 20000000) {
   session.finish();
 }
 
+// READ_FAIL SENT AGAIN WITH ITS OWN SEQUENCE NUMBER
+
+// The harness can lose a packet only at the ports. A READ_FAIL whose sync word or CRC is damaged on
+// the link never passes its framer, so the same packet sent again runs. One whose answer is lost has
+// run, so the same packet again is a DUPLICATE, and the next read acknowledges zero and finds the
+// lost answer's records at the head.
+TMB_TEST(read_fail_resend, 20000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const int node = session.nodes() - 1;
+  const int slot = 3;
+  const int array = node * 4 + slot;
+  const int depth = session.slot(slot).depth;
+  const int width = session.slot(slot).width;
+  for (int index = 0; index < 20; index++) {
+    const int row = static_cast<int>(harness.random_range(0, depth - 1));
+    inject(harness, node, slot, false, std::string(index % 2 ? "SA1 " : "SA0 ") + cell(row, index % width));
+  }
+  session.configure(to_node(node), march_c_minus());
+  session.start(to_node(node, 1u << slot), start_flags(true, false, false, TMB_BG_SOLID));
+
+  HostStream& stream = session.host[array];
+  auto keep = [&](const Packet& answer) {
+    harness.require(answer.status() == TMB_ST_OK && !answer.payload.empty(), "READ_FAIL: " + answer.describe());
+    const int count = static_cast<int>(answer.payload[0] & 15u);
+    for (int record = 0; record < count; record++) {
+      const size_t position = stream.acknowledged + record;
+      if (stream.records.size() <= position) {
+        stream.records.resize(position + 1);
+        stream.have.resize(position + 1, false);
+      }
+      stream.records[position] = Record::from_words(&answer.payload[1 + 7 * record]);
+      stream.have[position] = true;
+    }
+    stream.pending_ack = static_cast<uint32_t>(count);
+  };
+  auto records_of = [](const Packet& answer) {
+    return std::vector<uint32_t>(answer.payload.begin() + 1, answer.payload.end());
+  };
+
+  const int rounds = 12;
+  int lost_commands = 0;
+  int duplicates = 0;
+  for (int round = 0; round < rounds; round++) {
+    const int port = (round / 3) % 2 ? kTapPort : kParallel;
+    const int kind = round % 3;
+    const std::string name = std::string(port == kTapPort ? "TAP" : "parallel") + " round " + std::to_string(round);
+    harness.step(harness.random_range(50, 400));
+    const uint32_t ack = stream.pending_ack;
+    const Packet read = bridge.request(to_node(node, 1u << slot), TMB_OP_READ_FAIL, {ack}, port);
+
+    if (kind < 2) {
+      // Lost on the link: no answer for a damaged sync word, CRC_ERROR for a damaged CRC
+      std::vector<uint32_t> words = read.frame();
+      if (kind == 0) {
+        words.front() ^= 1u << harness.random_range(0, 31);
+      } else {
+        words.back() ^= 1u << harness.random_range(0, 31);
+      }
+      const size_t before = bridge.arrivals(port).size();
+      bridge.send_words(words, port);
+      if (kind == 1) {
+        const Packet error = bridge.wait(port, TMB_OP_READ_FAIL, static_cast<uint8_t>(read.seq()));
+        harness.check(error.status() == TMB_ST_CRC_ERROR, name + ": damaged CRC answered " + error.describe());
+      } else {
+        harness.step(port == kTapPort ? 4000 : 400);
+        harness.check(bridge.arrivals(port).size() == before, name + ": a packet with a damaged sync word was answered");
+      }
+      lost_commands++;
+      bridge.send(read, port);
+      const Packet answer = bridge.wait(read, 400000);
+      harness.check(answer.status() == TMB_ST_OK, name + ": the READ_FAIL sent again after a loss on the link answered " +
+                                                      answer.describe());
+      stream.acknowledged += ack;
+      keep(answer);
+      continue;
+    }
+
+    // Answer lost: the same packet again is a duplicate, and a read with acknowledge zero sees the lost
+    // answer's records again
+    bridge.send(read, port);
+    const Packet first = bridge.wait(read, 400000);
+    harness.require(first.status() == TMB_ST_OK, name + ": READ_FAIL answered " + first.describe());
+    stream.acknowledged += ack;
+    stream.pending_ack = 0;
+    bridge.send(read, port);
+    const Packet again = bridge.wait(read, 400000);
+    duplicates += harness.check(again.status() == TMB_ST_DUPLICATE && again.payload.empty(),
+                                name + ": the READ_FAIL sent again after its answer was lost answered " + again.describe());
+    const Packet next = bridge.command(to_node(node, 1u << slot), TMB_OP_READ_FAIL, {0}, port, 400000);
+    harness.require(next.status() == TMB_ST_OK, name + ": READ_FAIL after the duplicate answered " + next.describe());
+    const std::vector<uint32_t> lost = records_of(first);
+    const std::vector<uint32_t> found = records_of(next);
+    harness.check(found.size() >= lost.size() && std::equal(lost.begin(), lost.end(), found.begin()),
+                  name + ": the read after the duplicate returned " + describe_words(next.payload) +
+                      ", not first the records of the lost answer " + describe_words(first.payload));
+    keep(next);
+  }
+  harness.note(std::to_string(lost_commands) + " READ_FAILs lost on the link and sent again, " +
+               std::to_string(duplicates) + " sent again after a lost answer and refused as duplicates");
+
+  // The rest of the run; the host's stream must be the uninterrupted run's
+  session.run({array}, 4000000);
+  session.check_stream(array);
+  session.command(to_root(), TMB_OP_READ_COUNTERS);
+  session.command(to_root(), TMB_OP_READ_COUNTERS, {}, kTapPort);
+  session.finish();
+}
+
 // STOPS AND RESUMES KEEP THE FAIL STREAM
 
 TMB_TEST(stop_resume_stream, 60000000) {
