@@ -994,6 +994,158 @@ TMB_TEST(scan_capture_busy_nodes, 30000000) {
   session.finish();
 }
 
+// CAPTURE AFTER POSTED SCAN DATA WITH THE NODE CONTROLLERS BUSY
+
+// The ring model's case run back to back behind redundancy analyses on every node: a scan setup of
+// nodes 0 and 1, a scan packet cut off by the idle limit after its first vector, a packet for every
+// node and SCAN_CAPTURE. The next load follows at once, then ring commands from the parallel port,
+// and ring commands from the TAP keep coming until the capture has answered.
+TMB_TEST(scan_capture_posted_busy, 20000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  ScanBench bench(session);
+  const uint32_t all = session.all_nodes();
+  const int nodes = session.nodes();
+  const int busy = 1 % nodes;
+  const bool directed = harness.options().seed == 1;
+
+  // Finished raw-view runs on every slot, so that each redundancy analysis keeps a node busy for
+  // 4 x 41 clocks
+  session.configure(to_nodes(all), march_c_minus());
+  session.start(to_nodes(all, 0xFu), start_flags(false, true, false, TMB_BG_CHECKERBOARD));
+  std::vector<int> analysed;
+  for (int array = 0; array < session.arrays(); array++) analysed.push_back(array);
+  session.run(analysed, 4000000, nullptr, 2000);
+
+  // A short idle limit for scan packets on the parallel port, so that the cut packet is given up a few
+  // clocks after its last word
+  const uint32_t limit = 16;
+  session.ok(to_root(), TMB_OP_SET_IDLE,
+             {TMB_IDLE_SCAN_ENABLE | limit, TMB_IDLE_SCAN_ENABLE | TMB_IDLE_LIMIT_RESET});
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+
+  const int rounds = directed ? 2 : 3;
+  const int64_t analysis = 2 * 41;  // two arrays' search
+  int tap_during = 0;
+  int64_t least_setup = INT64_MAX;
+  for (int round = 0; round < rounds; round++) {
+    const bool compare = round % 2 == 1;
+    const int length = directed ? (round == 0 ? 16 : 24) : static_cast<int>(harness.random_range(4, 32));
+    const int pulses = static_cast<int>(harness.random_range(1, 3));
+    const uint32_t compare_mask = compare ? static_cast<uint32_t>(harness.random_range(1, 255)) : 0xFFu;
+    const uint32_t setup_nodes = round == 0 ? 3u & all : all;
+    const std::string name = std::string(compare ? "compare" : "MISR") + " round " + std::to_string(round) + ", " +
+                             std::to_string(length) + "-vector chains";
+    for (int node = 0; node < nodes; node++) bench.chains.set_length(node, length);
+    bridge.sync_chains();
+    Posted posted(bridge);
+    auto pattern = [&](int flip_every) {
+      return compare ? bench.compare_unload(all, length, flip_every, compare_mask) : bench.random_vectors(length);
+    };
+    auto echo = [&](int node, size_t words, int port) {
+      std::vector<uint32_t> payload(words);
+      for (uint32_t& word : payload) word = static_cast<uint32_t>(harness.random()());
+      return posted.send(bridge.request(to_node(node), TMB_OP_ECHO, payload, port), port);
+    };
+
+    // All but the last word of a TAP ring command wait in the TAP framer. The case runs on the parallel
+    // port while the scan with the last word waits in Pause-DR, and its Update-DR comes once the
+    // capture has entered the port.
+    const Packet held = bridge.request(to_node(nodes - 1), TMB_OP_ECHO, bench.random_vectors(1), kTapPort);
+    posted.list.push_back(held);
+    const std::vector<uint32_t> held_words = held.frame();
+    bridge.send_words(std::vector<uint32_t>(held_words.begin(), held_words.end() - 1), kTapPort);
+    const size_t before = bench.arrivals();
+    Packet setup;
+    Packet capture;
+    uint64_t data_start = 0;
+    std::vector<Packet> behind;
+    bridge.send_words({held_words.back()}, kTapPort, [&] {
+      // Node commands ahead of the case: long ECHOs to one node, then analyses on every node
+      for (int index = 0; index < 4; index++) echo(busy, TMB_MAX_CMD_PAYLOAD, kParallel);
+      for (int run = 0; run < 4; run++) posted.send(bridge.request(to_nodes(all, 0xFu), TMB_OP_RUN_RA));
+
+      // Setup and cut packet; the cut packet must be given up before the next sync word comes
+      const uint32_t word0 =
+          static_cast<uint32_t>(length) | (static_cast<uint32_t>(pulses) << 16) | (compare ? 1u << 20 : 0u);
+      setup = posted.send(bridge.request(to_nodes(setup_nodes), TMB_OP_SCAN_CONFIG, {word0, compare_mask}));
+      const Packet cut_packet = bridge.request(to_nodes(all), TMB_OP_SCAN_DATA, bench.random_vectors(4));
+      std::vector<uint32_t> cut = cut_packet.frame();
+      cut.resize(3 + bench.vector_words());
+      bridge.send_words(cut);
+      harness.require(harness.wait_until([&] { return harness.port_in().idle(); }, 200000),
+                      name + ": the port did not take the cut packet");
+      bridge.idle(kParallel, 4 * limit);
+      const Packet timeout = bridge.wait(kParallel, TMB_OP_SCAN_DATA, static_cast<uint8_t>(cut_packet.seq()), 200000);
+      harness.check(timeout.status() == TMB_ST_TIMEOUT, name + ": the cut packet was answered " + timeout.describe());
+      bridge.follow_framer(kParallel);
+
+      // Packet for every node and the capture, then the next load and more node commands right behind
+      data_start = bench.queued_end() + 1;
+      bench.mark(data_start);
+      bench.load(to_nodes(all), pattern(3), TMB_MAX_SCAN_PAYLOAD, false, compare);
+      capture = posted.send(bridge.request(to_root(), TMB_OP_SCAN_CAPTURE));
+      const uint64_t capture_end = bench.queued_end();
+      bench.mark(capture_end);
+      bench.load(to_nodes(all), pattern(2), TMB_MAX_SCAN_PAYLOAD, false, compare);
+      behind.push_back(echo(busy, 8, kParallel));
+      behind.push_back(posted.send(bridge.request(to_node(nodes - 1), TMB_OP_READ_STATUS)));
+      behind.push_back(posted.send(bridge.request(to_nodes(all), TMB_OP_NOP)));
+      harness.require(harness.wait_until([&] { return bench.marked(capture_end) != 0; }, 400000),
+                      name + ": the capture never entered the port");
+      harness.step(harness.random_range(0, 48));
+    });
+    tap_during += !bench.answered_at(capture, before);
+
+    // More TAP ring commands while the capture is still to answer
+    for (int index = 0; index < 8 && !bench.answered_at(capture, before); index++) {
+      if (index % 2) {
+        posted.send(bridge.request(to_nodes(all), TMB_OP_NOP, {}, kTapPort), kTapPort);
+      } else {
+        echo(index / 2 % nodes, 2, kTapPort);
+      }
+      tap_during += !bench.answered_at(capture, before);
+    }
+
+    harness.require(bridge.settle_all(2000000), name + ": answers missing");
+    posted.collect(posted.list.size());
+    bench.check_delivered(name);
+    bench.read_all();
+
+    // The setup waited behind the analyses while the packet for every node went in
+    const uint64_t entered = bench.marked(data_start);
+    const uint64_t setup_answer = bench.answered_at(setup, before);
+    const int64_t after = static_cast<int64_t>(setup_answer) - static_cast<int64_t>(entered);
+    least_setup = std::min(least_setup, after);
+    harness.check(entered != 0 && setup_answer != 0 && after >= analysis,
+                  name + ": the scan setup was answered at cycle " + std::to_string(setup_answer) +
+                      ", less than two arrays' analysis after the packet for every node entered at cycle " +
+                      std::to_string(entered) + ", so the nodes were not busy");
+
+    // Ring commands of the parallel port behind a capture wait for its answer
+    const uint64_t captured = bench.answered_at(capture, before);
+    for (const Packet& command : behind) {
+      const uint64_t answered = bench.answered_at(command, before);
+      harness.check(captured != 0 && answered > captured,
+                    name + ": " + command.describe() + " sent behind the capture was answered at cycle " +
+                        std::to_string(answered) + ", the capture at cycle " + std::to_string(captured));
+    }
+
+    uint32_t signature = 0;
+    for (int node = 0; node < nodes; node++) signature |= compare ? bench.model(node).fail_count : bench.model(node).misr;
+    harness.check(signature != 0, name + ": the unload shows nothing in the model, so the check is empty");
+  }
+  harness.note(std::to_string(tap_during) + " TAP ring commands sent while a capture was still to answer, the " +
+               "scan setup answered at least " + std::to_string(least_setup) + " clocks after the packet behind it");
+  harness.check(tap_during > 0, "no TAP ring command was sent while a capture was still to answer");
+  session.ok(to_root(), TMB_OP_SET_IDLE,
+             {TMB_IDLE_SCAN_ENABLE | TMB_IDLE_LIMIT_RESET, TMB_IDLE_SCAN_ENABLE | TMB_IDLE_LIMIT_RESET});
+  session.command(to_root(), TMB_OP_READ_COUNTERS);
+  session.finish();
+}
+
 // COMPARE COUNTS AT THEIR LIMIT
 
 TMB_TEST(scan_count_saturation, 40000000) {
