@@ -1033,7 +1033,9 @@ TMB_TEST(scan_capture_posted_busy, 20000000) {
   for (int round = 0; round < rounds; round++) {
     const bool compare = round % 2 == 1;
     const int length = directed ? (round == 0 ? 16 : 24) : static_cast<int>(harness.random_range(4, 32));
-    const int pulses = static_cast<int>(harness.random_range(1, 3));
+    // The first setup's pulse count differs from the reset value, so a strobe ahead of the setup
+    // would show at nodes 0 and 1
+    const int pulses = static_cast<int>(harness.random_range(round == 0 ? 2 : 1, 3));
     const uint32_t compare_mask = compare ? static_cast<uint32_t>(harness.random_range(1, 255)) : 0xFFu;
     const uint32_t setup_nodes = round == 0 ? 3u & all : all;
     const std::string name = std::string(compare ? "compare" : "MISR") + " round " + std::to_string(round) + ", " +
