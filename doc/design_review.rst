@@ -44,7 +44,8 @@ First review
      - Scan payload reaches the scan unit while the capture command waits in the node's queue.
      - serious
      - No local scan delivery while the node controller holds an unfinished scan-class command.
-     - ``scan_overlap``, ``scan_capture_after_load`` and ``scan_capture_busy_nodes``, and the router
+     - ``scan_overlap``, ``scan_capture_after_load``, ``scan_capture_busy_nodes`` and
+       ``scan_capture_posted_busy``, and the router
        bench's ``scan_hold`` case
    * - O4
      - Capture pulses reach the first and last node about 90 clocks apart.
@@ -94,8 +95,9 @@ First review
      - A lost READ_FAIL response loses its records.
      - serious
      - READ_FAIL peeks and acknowledges the previous read.
-     - ``read_fail_lost``, and the pipeline protocol model, whose recorded run on the current model
-       files found no error. A READ_FAIL lost before the node and sent again has no top-level test.
+     - ``read_fail_lost`` and ``read_fail_resend``, and the pipeline protocol model, whose recorded
+       run on the current model files found no error. The harness loses packets only at the ports,
+       so a READ_FAIL lost inside the ring after its framer accepted it is not tested.
    * - L4
      - After a TAP reset a late response of the old session carries the new session's sequence number.
      - serious

@@ -145,9 +145,10 @@ Tests
   vectors, and the 512-bit pattern set runs only in ``scan_efficiency`` in the long list.
 - Cover points that no test hits are listed in ``dv/coverage/known_misses.txt`` with their reasons.
 - The ring protocol model's counterexample for a parked SCAN_CAPTURE that keeps its earlier fence
-  (scan setup, one load and SCAN_CAPTURE back to back on the parallel port, the capture parked while
-  the setup is unanswered) has no top-level test yet. No test yet holds a TAP ring command while a
-  capture waits and checks that the parallel port's next SCAN_CAPTURE waits for it.
+  runs in ``scan_capture_posted_busy``, which sees a strobe ahead of the setup only through the
+  pulse count and unload window of nodes 0 and 1. It does not compare the clock of the setup's
+  merged response with the strobe. No test yet holds a TAP ring command while a capture waits and
+  checks that the parallel port's next SCAN_CAPTURE waits for it.
 - The full inbound TAP FIFO case (design-review case O5) is driven by the harness's own TAP driver,
   not by OpenOCD. OpenOCD is used for IDCODE, BYPASS and packet exchange.
 - The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,
@@ -186,9 +187,13 @@ Tests
   harness's random TCK ratios, so an error packet cannot be made reliably faster than the command.
   ``irq_lag`` checks the rise of ``irq_fail`` after a failing read only within a bound, because the
   failed flag is not seen at the pins.
-- The pipeline model's case of a READ_FAIL command lost before the node and sent again with the same
-  sequence number, which must be answered DUPLICATE, has no top-level test. ``read_fail_lost`` drops
-  only responses and reads again with an acknowledge of zero.
+- The harness loses packets only at the ports. ``read_fail_resend`` sends a READ_FAIL again after
+  a damaged sync word or CRC, which must run, and after a lost answer, which must be answered
+  DUPLICATE. A command lost inside the ring after its framer accepted it cannot be made, and the
+  specification gives the ring no such loss. The harness's one damage hook inverts the repair
+  chain's return bit.
+- ``read_fail_resend`` and ``scan_capture_posted_busy`` on the large build are in the long list and
+  have not been run.
 - The root's PARAM_ERROR for a payload on CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY and
   FUSE_BOOT cannot be reached from the ports, because their payload limit is zero and the header check
   answers HEADER_ERROR first. The root bench does not send such a packet either.

@@ -493,8 +493,9 @@ Parked capture with its earlier fence
   SCAN_CAPTURE. The capture is parked while the setup is on the ring, goes to
   the root, sees the packet's tail come back and every slice shift, and
   strobes before the setup's merged response is queued. The adopted rule has
-  the capture wait for the fence again when it leaves the park. This case has
-  no directed test yet.
+  the capture wait for the fence again when it leaves the park.
+  ``scan_capture_posted_busy`` runs this case with the setup held behind
+  redundancy analyses.
 
 Rules for the specification
 ---------------------------
@@ -651,8 +652,9 @@ top-level test that carries each case, or says that none does.
        node, the last one included, shifts every vector of the second packet
        before its capture pulse, and all capture pulses fall on one clock.
      - ``scan_cut_then_good`` sends this sequence with no node held busy.
-       ``scan_capture_busy_nodes`` captures while the node controllers are
-       busy.
+       ``scan_capture_posted_busy`` sends it behind redundancy analyses on
+       every node, and ``scan_capture_busy_nodes`` captures while the node
+       controllers are busy.
    * - capture right after one load
      - A single complete scan data packet followed at once by SCAN_CAPTURE,
        in the large build.
@@ -680,22 +682,25 @@ top-level test that carries each case, or says that none does.
        on the ring when the capture reaches the injection.
      - The capture's strobe comes only after the setup's merged response is
        queued.
-     - none yet
+     - ``scan_capture_posted_busy``, whose setup must answer at least 82
+       clocks after the packet ahead of the capture entered the port. A
+       strobe ahead of the setup shows as the old pulse count or unload
+       window at nodes 0 and 1. The clock of the setup's merged response
+       against the strobe is not checked.
    * - READ_FAIL command lost
      - Array 0 with two records in its FIFO. READ_FAIL (acknowledge 0), then
        READ_FAIL (acknowledge 2) with its sync word corrupted by the harness,
        then the host resends that packet with the same sequence number.
      - The resend runs, removes the two records and returns the next ones.
        The assembled stream equals the uninterrupted run.
-     - none yet
+     - ``read_fail_resend``, also with a damaged CRC
    * - READ_FAIL response lost
      - As above, but the harness drops the response of the second READ_FAIL
        and the host resends the same packet.
      - The resend is answered as a duplicate with no records. The next
        READ_FAIL (acknowledge 0) returns the records of the lost response.
        The stream equals the uninterrupted run.
-     - ``read_fail_lost`` drops responses and reads again with acknowledge 0.
-       The resend and its duplicate answer have no test yet.
+     - ``read_fail_resend``
    * - aborted packet behind a passing one
      - Two scan data packets back to back, the first complete, the second
        cut off after its first vector while the first still waits to shift.

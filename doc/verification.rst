@@ -191,6 +191,12 @@ reset or the clock after, and seeds 2 to 6 each do.
      - START of an array heavier than the budget copy is refused (O9)
    * - ``read_fail_lost``
      - READ_FAIL responses dropped by the harness, the fail stream still complete (L3)
+   * - ``read_fail_resend``
+     - READ_FAILs lost on the link (sync word or CRC damaged) and sent again with the same sequence
+       number and acknowledge, which must run, and READ_FAILs whose answer the host drops, sent again
+       and answered DUPLICATE, after which a read with acknowledge zero must start with the lost
+       answer's records. Both ports, and the stream against the uninterrupted run (L3, pipeline model
+       cases "READ_FAIL command lost" and "READ_FAIL response lost")
    * - ``stop_resume_stream``
      - stops by command, stop on fail and breakpoints, resumed; the fail stream equals the
        uninterrupted run (invariant, L9)
@@ -212,7 +218,10 @@ reset or the clock after, and seeds 2 to 6 each do.
    * - ``stop_at_end_sweep``
      - a STOP swept clock by clock across the last operations of a run, before the first operation and
        after DONE, with a trailing pause, a pause-only run, two slots of different length and a fail on
-       the last read
+       the last read. With the failing last read, every STOP from the last that acts to two clocks past
+       the first READ_STATUS that shows DONE is paired with a READ_STATUS at each of six clocks around
+       that point. DONE may show only the fail cause at stop point zero, STOPPED only the command cause
+       after a STOP that acted, and no other state may show a cause
    * - ``status_snapshot``
      - READ_STATUS while failing reads, rows and columns move together, and READ_COUNTERS from both
        ports during a stream of packets that each move one counter. Every response must be one state
@@ -280,6 +289,15 @@ reset or the clock after, and seeds 2 to 6 each do.
        least one analysis after the scan data behind it entered, and the capture pulses of every
        node are compared strobe by strobe (O3, O4, ring model case "capture after posted scan
        data")
+   * - ``scan_capture_posted_busy``
+     - behind ECHOs and redundancy analyses of every slot on every node, back to back on the parallel
+       port: a scan setup (nodes 0 and 1 in the first round), a scan packet cut off by a 16-clock idle
+       limit, a packet for every node, SCAN_CAPTURE, the next load and ring commands. A TAP ring
+       command completes while the capture waits and more follow until it answers. The setup must
+       answer at least 82 clocks after the packet for every node entered the port, and the parallel
+       commands behind the capture after it. Chains, capture pulses, unload reports and every answer
+       against the model (O3, O4, ring model cases "capture after posted scan data" and "parked
+       capture behind an unanswered setup")
    * - ``scan_count_saturation``
      - compare unloads that take the fail count and the first failing index to their 65,535 limit
    * - ``stop_multicast_end``
