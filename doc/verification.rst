@@ -221,7 +221,9 @@ reset or the clock after, and seeds 2 to 6 each do.
        the last read. With the failing last read, every STOP from the last that acts to two clocks past
        the first READ_STATUS that shows DONE is paired with a READ_STATUS at each of six clocks around
        that point. DONE may show only the fail cause at stop point zero, STOPPED only the command cause
-       after a STOP that acted, and no other state may show a cause
+       after a STOP that acted, and no other state may show a cause. Last, one multicast STOP meets
+       three nodes one clock before, in and two clocks after the clock their last operations issue,
+       and its merged answer is checked against the model and against the rule for merged responses
    * - ``status_snapshot``
      - READ_STATUS while failing reads, rows and columns move together, and READ_COUNTERS from both
        ports during a stream of packets that each move one counter. Every response must be one state

@@ -219,6 +219,9 @@ class StopSweep {
   }
 };
 
+// One multicast STOP meeting three nodes at the ends of their runs, defined with the multicast steps
+void multicast_stop_at_end(Session& session);
+
 std::vector<int> arrays_of(int node, uint32_t slots) {
   std::vector<int> list;
   for (int slot = 0; slot < 4; slot++) {
@@ -438,6 +441,8 @@ TMB_TEST(stop_at_end_sweep, 12000000) {
   harness.note(std::to_string(snapshots) + " snapshots around the end of the failing run, " +
                std::to_string(done_snapshots) + " of them DONE, " + std::to_string(acted) + " with a STOP that acted");
   harness.check(acted > 0 && refused_done > 0, "no snapshot with a STOP that acted, or none DONE after a refused STOP");
+
+  multicast_stop_at_end(session);
   session.finish();
 }
 
@@ -741,6 +746,50 @@ class MulticastStop {
                       " at DONE");
   }
 };
+
+// The first node acts and the other two refuse, so the merged answer carries an error bitmap of two
+// nodes, both halves of the flag word and a count of one
+void multicast_stop_at_end(Session& session) {
+  Harness& harness = session.harness;
+  ModelBridge& bridge = session.bridge;
+  const int slot = 3;
+  const uint32_t nodes = (1u << (session.nodes() - 1)) | 3u;
+  MulticastStop stops(session, nodes, slot, start_flags(false, false, false, TMB_BG_SOLID));
+  const uint32_t base = 64;
+  std::map<uint64_t, MulticastArrival> probes;
+  const std::map<int, uint64_t> edge = stops.calibrate(base, probes);
+
+  // Last operations one clock before, in and two clocks after the STOP's decode clock
+  const std::vector<int> list = stops.node_list();
+  const int64_t chosen[] = {-1, 0, 2};
+  std::map<int, int64_t> past;
+  for (size_t index = 0; index < list.size(); index++) past[list[index]] = chosen[index];
+  int64_t delay = 0;
+  for (int node : list) delay = std::max(delay, static_cast<int64_t>(edge.at(node)) - base + past[node] + 1);
+  uint32_t prediction = 0;
+  for (int node : list) {
+    const int64_t pause = static_cast<int64_t>(base) + delay - static_cast<int64_t>(edge.at(node)) - past[node];
+    harness.require(pause >= 1 && pause < (1 << 24), "pause out of range");
+    stops.configure(node, paused_run(static_cast<uint32_t>(pause), 0));
+    if (past[node] >= 0) prediction |= 1u << node;
+  }
+  bridge.stop_predicted = true;
+  const MulticastArrival arrival = stops.probe(static_cast<uint64_t>(delay), &prediction);
+  bridge.stop_predicted = false;
+
+  // The merged answer by the rule for merged responses, and each node's own outcome
+  const uint32_t slots = 1u << slot;
+  const uint32_t acted = nodes & ~prediction;
+  const uint32_t want_flags = (acted ? slots : 0u) | (prediction ? slots << 4 : 0u);
+  const uint32_t want_count = static_cast<uint32_t>(__builtin_popcount(acted));
+  harness.check(arrival.answer.size() == 3 && arrival.answer[0] == ((prediction << 16) | nodes) &&
+                    arrival.answer[1] == want_flags && arrival.answer[2] == want_count,
+                "multicast STOP " + std::to_string(delay) + " clocks after the START: merged answer " +
+                    describe_words(arrival.answer) + ", expected " + hex_word((prediction << 16) | nodes) + " " +
+                    hex_word(want_flags) + " " + hex_word(want_count));
+  for (int node : list) stops.check_node(arrival, node, past[node] >= 0, past[node]);
+  harness.note("multicast STOP to nodes " + hex_word(nodes) + ": merged answer " + describe_words(arrival.answer));
+}
 
 }  // namespace
 
