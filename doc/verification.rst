@@ -376,6 +376,45 @@ reset or the clock after, and seeds 2 to 6 each do.
    * - ``fuse_boot_fence``
      - a repair write right behind FUSE_BOOT on the parallel port, and the last word of a TAP repair
        write sent while FUSE_BOOT runs. Both writes take effect after boot's chain load
+   * - ``budget_meets_grant``
+     - small build, a SET_BUDGET swept clock by clock across the release of one array and the grants of
+       two waiting arrays that it frees. A budget that holds either array alone but not both is accepted
+       exactly when the two then run one after the other, and one below the first array's weight is
+       accepted only after that array is DONE
+   * - ``ranks_while_waiting``
+     - small build, SET_RANKS while one array holds the power and the others wait. The waiting arrays
+       run in the new rank order, and the granted one finishes its run
+   * - ``read_fail_both_ports``
+     - small build, READ_FAILs of one array from both ports at once, with the parallel packet sent from
+       12 clocks before to 40 clocks after the TAP's last word is written. Both answers must be those of
+       one order of the two reads in the model
+   * - ``root_commands_both_ports``
+     - small build, CHAIN_CAPTURE against CHAIN_LOAD, two SET_BUDGETs, and SET_BUDGET against READ_POWER
+       from the two ports at once. The answers and the repair registers and budget read afterwards must
+       be those of one order in the model
+   * - ``status_bits_set``
+     - small build, the STATUS register with arrays running, failed, done and stopped, compared with the
+       array states that READ_STATUS gives before and after the capture, and the TAP error sum after one
+       error of each kind that it counts on the TAP port and a CRC error on the parallel port
+   * - ``status_error_saturation``
+     - small build, long list, a run of sync words on the TAP that fails a header at every word. The
+       error sum in STATUS stops at 255 and keeps that value through a TAP reset
+   * - ``tap_clear_after_tck_stop``
+     - small build, a core reset with a TAP answer waiting in the crossing and TCK stopped until well
+       after boot. The parallel port answers meanwhile, no word of the old answer comes through PACKET
+       when TCK runs again, and the TAP answers from sequence 0
+   * - ``idle_change_under_way``
+     - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
+       limit gives the packet up at the same gap from its last word as a limit set beforehand, and a
+       limit that the gap has already passed gives it up at once
+   * - ``func_read_before_active``
+     - small build, a functional read of one row in every clock across the START of each slot of a node.
+       ``func_read_data`` is zero in every clock in which ``test_active`` is high, so also for the reads
+       presented within the read latency before it rose
+   * - ``repair_change_under_writes``
+     - small build, functional writes in every clock across WRITE_REPAIR and CHAIN_LOAD. Each write's
+       spare column shows the register that it used. Each array changes once, WRITE_REPAIR before its
+       answer, and the chain update reaches node n exactly n clocks after node 0
 
 Formal proofs
 -------------
