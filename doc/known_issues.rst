@@ -131,7 +131,8 @@ Tests
   knows must hold power and what may, and then either answer is accepted and noted in the test's
   log. Keeping or raising the budget is always predicted exactly. Releases at DONE and
   CLEAR_STATUS are taken as applied before a later SET_BUDGET. In the runs of ``random_traffic``
-  seeds 1 to 3 on the small build no answer fell in the open range.
+  seeds 1 to 3 on the small build no answer fell in the open range. ``budget_meets_grant`` checks
+  answers in the open range against the runs that follow them.
 - ``scan_count_saturation``, ``repair_rate_top`` and ``repair_flow`` on the large build came within
   reach of a wall-clock limit of 1,800 s on a machine loaded about twice over. All three now run on
   the large build in the long list only, and the limit is 3,600 s.
@@ -166,21 +167,39 @@ Tests
   during a run returns depend on when it is read, so the model does not predict them.
 - These rules of the specification have no test: the clocks on which ``test_active`` rises and falls
   (the slice bench checks its level while a test runs, when stopped, at DONE and in reset, and
-  ``functional_repaired`` that it rises after START and falls after DONE), a
-  functional read presented within the read latency before ``test_active`` rises, a functional
-  access in the clock of a repair register change, functional writes during boot, the fuse pins in
-  a core reset, what the fuse words hold after a FUSE_PROGRAM cut off by one (the repair bench checks
-  only that boot then waits for the macro), SET_IDLE against a packet under way, SET_RANKS
-  while arrays wait, and STATUS bits 3 to 5 and 15:8 while they are non-zero. SCAN_CONFIG against
+  ``functional_repaired`` that it rises after START and falls after DONE), functional writes during
+  boot, the fuse pins in a core reset, and what the fuse words hold after a FUSE_PROGRAM cut off by
+  one (the repair bench checks only that boot then waits for the macro). SCAN_CONFIG against
   staged scan data is exercised only by ``scan_resets``, which sends an unload setting right behind
   a load in MISR mode. A mode change while a packet shifts is not exercised.
 - These rules of the specification have no test either: the clock edges on which ``scan_out``,
   ``fuse_data_in`` and ``fuse_busy`` are sampled (the harness's chain and fuse models answer at one
-  fixed timing), the clearing of the TAP FIFOs after a core reset waiting for TCK to run, READ_FAIL
-  of one array from both ports, root commands from both ports at once, and SET_BUDGET meeting a
-  grant or a release in progress (only the random ``power_budget`` test and the budget proof reach
-  it). Whether ``reset_alone_first_cycle`` checks the parallel port in every clock of a TAP reset
-  pulse has not been confirmed.
+  fixed timing). Whether ``reset_alone_first_cycle`` checks the parallel port in every clock of a TAP
+  reset pulse has not been confirmed.
+- The clock of a repair register change is not seen at the pins, so no test shows that a functional
+  write in that very clock uses the old register. ``repair_change_under_writes`` checks only that the
+  writes of one array switch to the new register once, after the WRITE_REPAIR went in and before its
+  answer, and that a chain load switches node n exactly n clocks after node 0. Functional reads
+  across a change are undefined and are not tested.
+- ``tap_clear_after_tck_stop`` cannot see PACKET while TCK is stopped, so it checks that the parallel
+  port works meanwhile, that no word of an answer from before the core reset comes through PACKET
+  once TCK runs again and that the TAP then answers from sequence 0, and not at which TCK edge the
+  clearing ends. In its runs the first PACKET scan after TCK started again captured in_ready as 0
+  and the second as 1.
+- ``idle_change_under_way`` gives the parallel port's packets new settings from the TAP. A TAP
+  packet under way when the parallel port sends SET_IDLE, and the scan data enable, are not
+  exercised.
+- ``ranks_while_waiting`` writes the ranks long before the next pick, so a pick made while the
+  SET_RANKS payload arrives is not exercised.
+- ``root_commands_both_ports`` races CHAIN_CAPTURE against CHAIN_LOAD, two SET_BUDGETs, and
+  SET_BUDGET against READ_POWER. Two SET_IDLE or SET_RANKS from both ports are not raced, because
+  their settings cannot be read back.
+- ``status_bits_set`` sees bit 3 with arrays RUNNING. STOPPING lasts a few clocks and is not caught
+  by a capture. ``status_error_saturation`` fetches about 1,200 answer words through the TAP, takes
+  minutes of processor time and runs in the long list only.
+- The tests above, ``budget_meets_grant`` and ``read_fail_both_ports`` have run on the small build
+  only. Nine of them joined the small build's CI list, so the test stage, which already misses its
+  time aim, takes longer. That stage has not been timed again with them.
 - ``error_response_overtakes`` checks the order of error responses against a slower command on the
   parallel port only. On the TAP port one word can take up to about 1,000 core clocks at the
   harness's random TCK ratios, so an error packet cannot be made reliably faster than the command.
