@@ -193,7 +193,9 @@ Tests
   SET_RANKS payload arrives is not exercised.
 - ``root_commands_both_ports`` races CHAIN_CAPTURE against CHAIN_LOAD, two SET_BUDGETs, and
   SET_BUDGET against READ_POWER. Two SET_IDLE or SET_RANKS from both ports are not raced, because
-  their settings cannot be read back.
+  their settings cannot be read back. The race offsets are fixed, so which port goes first depends on
+  the seed's TCK ratio. With seed 1 both race tests saw each order, and with seed 2 (long list) no race
+  was answered TAP first.
 - ``status_bits_set`` sees bit 3 with arrays RUNNING. STOPPING lasts a few clocks and is not caught
   by a capture. ``status_error_saturation`` fetches about 1,200 answer words through the TAP, takes
   minutes of processor time and runs in the long list only.
