@@ -128,9 +128,10 @@ Top-level tests run on both builds unless a build is named. Each test names the 
 covers, where it covers one.
 
 CI runs the list ``dv/tests/cases/top_ci.txt`` and ``make test-top-long`` runs
-``dv/tests/cases/top_long.txt``, and every test stands in one of them on each build. On the small build
-CI runs every test but ``scan_longest_chain`` and ``scan_count_saturation``, which run past a minute
-each. On the large build CI runs the tests of what only that build has, and the rest of its runs are
+``dv/tests/cases/top_long.txt``, and every test stands in one of them on each build, except the tests
+below marked small build, which have not yet run on the large build. On the small build CI runs every
+test but ``scan_longest_chain``, ``scan_count_saturation`` and ``status_error_saturation``, which run
+past a minute each. On the large build CI runs the tests of what only that build has, and the rest of its runs are
 in the long list:
 
 - ``smoke``, ``smoke_every_node`` and ``smoke_root_status`` on 16 nodes and 64 arrays, and
