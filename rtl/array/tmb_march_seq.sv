@@ -55,23 +55,23 @@ module tmb_march_seq
   endfunction
 
   // RUN SETTINGS
-  logic                           diagnosis;
-  logic                           raw_view;
-  background_e                    background;
-  word_t                          background_word;
-  logic        [             4:0] element_count;
-  logic        [ STRIDE_BITS-1:0] stride;
-  logic                           final_valid;  // some element has operations
-  logic        [ELEMENT_BITS-1:0] final_element;  // last element with operations
+  logic                                 diagnosis;
+  logic                                 raw_view;
+  background_e                          background;
+  word_t                                background_word;
+  logic        [ELEMENT_COUNT_BITS-1:0] element_count;
+  logic        [       STRIDE_BITS-1:0] stride;
+  logic                                 final_valid;  // some element has operations
+  logic        [      ELEMENT_BITS-1:0] final_element;  // last element with operations
 
-  logic                           final_found;
-  logic        [ELEMENT_BITS-1:0] final_index;
+  logic                                 final_found;
+  logic        [      ELEMENT_BITS-1:0] final_index;
 
   always_comb begin
     final_found = 1'b0;
     final_index = '0;
     for (int i = 0; i < MAX_ELEMENTS; i++) begin
-      if (5'(i) < ctrl.element_count && !ctrl.elements[i].pause) begin
+      if (ELEMENT_COUNT_BITS'(i) < ctrl.element_count && !ctrl.elements[i].pause) begin
         final_found = 1'b1;
         final_index = ELEMENT_BITS'(i);
       end
@@ -121,7 +121,7 @@ module tmb_march_seq
   assign in_pause     = element_word.pause;
   assign row_done     = op_index == element_word.last_op;
   assign element_done = row_done && (&step);
-  assign next_is_end  = ({1'b0, element_index} + 5'd1) >= element_count;
+  assign next_is_end  = ({1'b0, element_index} + ELEMENT_COUNT_BITS'(1)) >= element_count;
 
   // A pause of zero clocks still takes one, because the element change needs a cycle
   assign pause_done   = pause_left[PAUSE_BITS-1:1] == '0;

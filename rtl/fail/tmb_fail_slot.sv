@@ -22,18 +22,18 @@ module tmb_fail_slot
     input logic [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_mask,
 
     // RECORD ACCESS
-    input  logic        pop,
-    input  logic  [3:0] pop_count,
-    input  logic  [2:0] read_record,
-    input  logic  [2:0] read_word,
-    output word_t       read_data,
+    input  logic                          pop,
+    input  logic  [RECORD_COUNT_BITS-1:0] pop_count,
+    input  logic  [RECORD_INDEX_BITS-1:0] read_record,
+    input  logic  [ RECORD_WORD_BITS-1:0] read_word,
+    output word_t                         read_data,
 
     // COUNTERS
-    output logic [ 3:0] occupancy,
-    output logic [15:0] fail_reads,
-    output logic [15:0] fail_rows,
-    output logic [15:0] fail_cols,
-    output logic [15:0] dropped
+    output logic [RECORD_COUNT_BITS-1:0] occupancy,
+    output logic [FAIL_COUNTER_BITS-1:0] fail_reads,
+    output logic [FAIL_COUNTER_BITS-1:0] fail_rows,
+    output logic [FAIL_COUNTER_BITS-1:0] fail_cols,
+    output logic [FAIL_COUNTER_BITS-1:0] dropped
 );
 
   localparam int PHYS_BITS = SLOT_WIDTH[SLOT] + 2;
@@ -44,7 +44,7 @@ module tmb_fail_slot
   localparam int LANE_BITS = $clog2(RF_LANES);
   localparam int BANK_BITS = $clog2(RF_BANKS);
   localparam int PER_LANE_BITS = $clog2(RF_ELEMENTS_PER_LANE);
-  localparam logic [15:0] COUNTER_MAX = 16'hFFFF;
+  localparam logic [FAIL_COUNTER_BITS-1:0] COUNTER_MAX = '1;
 
   typedef struct packed {
     logic [ELEMENT_BITS-1:0]  element;
@@ -139,7 +139,7 @@ module tmb_fail_slot
       .count      (count)
   );
 
-  assign occupancy = 4'(count);
+  assign occupancy = RECORD_COUNT_BITS'(count);
 
   // SLOT RESERVATIONS
   // Every reservation resolves at its compare, so free_slots is exact one cycle after issue.
@@ -203,8 +203,8 @@ module tmb_fail_slot
       end
       lost_late <= lost;
       if (lost_late != 2'd0) begin
-        dropped <= (dropped > COUNTER_MAX - 16'(lost_late)) ? COUNTER_MAX :
-            dropped + 16'(lost_late);
+        dropped <= (dropped > COUNTER_MAX - FAIL_COUNTER_BITS'(lost_late)) ? COUNTER_MAX :
+            dropped + FAIL_COUNTER_BITS'(lost_late);
       end
     end
   end
@@ -249,8 +249,8 @@ module tmb_fail_slot
         last_spare_index   <= cmp.row[0];
       end
       if (new_rows != 2'd0) begin
-        fail_rows <= (fail_rows > COUNTER_MAX - 16'(new_rows)) ? COUNTER_MAX :
-            fail_rows + 16'(new_rows);
+        fail_rows <= (fail_rows > COUNTER_MAX - FAIL_COUNTER_BITS'(new_rows)) ? COUNTER_MAX :
+            fail_rows + FAIL_COUNTER_BITS'(new_rows);
       end
     end
   end
@@ -286,7 +286,7 @@ module tmb_fail_slot
       for (int g = 0; g < GROUPS; g++) begin
         group_count[g] <= 5'($countones(map_padded[g*GROUP_BITS+:GROUP_BITS]));
       end
-      fail_cols <= 16'(column_sum);
+      fail_cols <= FAIL_COUNTER_BITS'(column_sum);
     end
   end
 

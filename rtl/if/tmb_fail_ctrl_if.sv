@@ -4,27 +4,27 @@ interface tmb_fail_ctrl_if;
   import tmb_build_pkg::*;
 
   // Settings, written at START or SET_BP
-  logic  [      SLOTS-1:0]                    diagnosis;
-  logic  [      SLOTS-1:0]                    stop_on_fail;
-  logic  [      SLOTS-1:0]                    clear;  // one cycle, empty FIFO and zero counters
-  logic  [BREAKPOINTS-1:0][    SLOT_BITS-1:0] bp_slot;
-  logic  [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_value;
-  logic  [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_mask;
+  logic [SLOTS-1:0] diagnosis;
+  logic [SLOTS-1:0] stop_on_fail;
+  logic [SLOTS-1:0] clear;  // one cycle, empty FIFO and zero counters
+  logic [BREAKPOINTS-1:0][SLOT_BITS-1:0] bp_slot;
+  logic [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_value;
+  logic [BREAKPOINTS-1:0][MAX_DATA_BITS-1:0] bp_data_mask;
 
   // Record read: word of the record at offset from the head, data one cycle later
-  logic  [  SLOT_BITS-1:0]                    read_slot;
-  logic  [            2:0]                    read_record;
-  logic  [            2:0]                    read_word;
-  word_t                                      read_data;
-  logic                                       pop;  // one cycle, remove pop_count records
-  logic  [            3:0]                    pop_count;
+  logic [SLOT_BITS-1:0] read_slot;
+  logic [RECORD_INDEX_BITS-1:0] read_record;
+  logic [RECORD_WORD_BITS-1:0] read_word;
+  word_t read_data;
+  logic pop;  // one cycle, remove pop_count records
+  logic [RECORD_COUNT_BITS-1:0] pop_count;
 
   // Counters per slot
-  logic  [      SLOTS-1:0][              3:0] occupancy;
-  logic  [      SLOTS-1:0][             15:0] fail_reads;
-  logic  [      SLOTS-1:0][             15:0] fail_rows;
-  logic  [      SLOTS-1:0][             15:0] fail_cols;
-  logic  [      SLOTS-1:0][             15:0] dropped;
+  logic [SLOTS-1:0][RECORD_COUNT_BITS-1:0] occupancy;
+  logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_reads;
+  logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_rows;
+  logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_cols;
+  logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] dropped;
 
   modport ctrl(
       output diagnosis,

@@ -16,7 +16,7 @@ interface tmb_seq_ctrl_if;
 
   // Shared microcode store of the node
   march_element_t [MAX_ELEMENTS-1:0] elements;
-  logic [4:0] element_count;
+  logic [ELEMENT_COUNT_BITS-1:0] element_count;
   logic [STRIDE_BITS-1:0] stride_log2;
 
   // Address breakpoints armed for this array

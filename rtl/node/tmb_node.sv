@@ -68,11 +68,11 @@ module tmb_node
 
   logic scan_hold;
   logic scan_config_write;
-  logic [15:0] scan_chain_length;
-  logic [3:0] scan_capture_count;
+  logic [SCAN_LENGTH_BITS-1:0] scan_chain_length;
+  logic [CAPTURE_COUNT_BITS-1:0] scan_capture_count;
   logic scan_compare;
   logic [CHAINS_PER_NODE-1:0] scan_compare_mask;
-  word_t [3:0] scan_report;
+  word_t [SCAN_REPORT_WORDS-1:0] scan_report;
   logic scan_idle;
 
   // ROOT SIDEBAND REGISTERS

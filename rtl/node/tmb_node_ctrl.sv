@@ -14,12 +14,12 @@ module tmb_node_ctrl
     output logic                scan_hold,
 
     // SCAN UNIT
-    output logic                        scan_config_write,
-    output logic  [               15:0] scan_chain_length,
-    output logic  [                3:0] scan_capture_count,
-    output logic                        scan_compare,
-    output logic  [CHAINS_PER_NODE-1:0] scan_compare_mask,
-    input  word_t [                3:0] scan_report,
+    output logic                           scan_config_write,
+    output logic  [  SCAN_LENGTH_BITS-1:0] scan_chain_length,
+    output logic  [CAPTURE_COUNT_BITS-1:0] scan_capture_count,
+    output logic                           scan_compare,
+    output logic  [   CHAINS_PER_NODE-1:0] scan_compare_mask,
+    input  word_t [ SCAN_REPORT_WORDS-1:0] scan_report,
 
     // POWER SIDEBAND
     input  logic [WEIGHT_BITS-1:0] budget,
@@ -48,15 +48,27 @@ module tmb_node_ctrl
     CTRL_RESPOND = 2'd3
   } ctrl_state_e;
 
-  localparam int PAYLOAD_COUNT_BITS = 6;
+  // Header words held
+  localparam logic [1:0] HEADER_NONE = 2'd0;
+  localparam logic [1:0] HEADER_ROUTE = 2'd1;
+  localparam logic [1:0] HEADER_FULL = 2'(HEADER_WORDS);
+
+  // Payload words past word 0
+  localparam int ALG_ELEMENT_WORD = 1;
+  localparam int START_BACKGROUND_WORD = 1;
+  localparam int SCAN_MASK_WORD = 1;
+  localparam int REPAIR_COLS_WORD = 1;
+  localparam int BP_DATA_WORDS = (MAX_DATA_BITS + WORD_BITS - 1) / WORD_BITS;
+  localparam int BP_VALUE_WORD = 3;
+  localparam int BP_MASK_WORD = BP_VALUE_WORD + BP_DATA_WORDS;
 
   ctrl_state_e ctrl_state;
   logic response_done;
 
   // REQUEST CAPTURE
   logic accept;
-  logic [1:0] header_count;  // route and command words held
-  logic [PAYLOAD_COUNT_BITS-1:0] received;
+  logic [1:0] header_count;
+  logic [CMD_COUNT_BITS-1:0] received;
   logic [SLOTS-1:0] request_slots;
   logic [OPCODE_BITS-1:0] request_opcode;
   len_t request_length;
@@ -80,7 +92,7 @@ module tmb_node_ctrl
   assign accept = cmd_in.valid && cmd_in.ready;
 
   // A packet without its command word has no sequence number to answer, so it is dropped
-  assign request_complete = accept && cmd_in.flit.last && !cmd_in.flit.first && header_count != 2'd0;
+  assign request_complete = accept && cmd_in.flit.last && !cmd_in.flit.first && header_count != HEADER_NONE;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -94,19 +106,19 @@ module tmb_node_ctrl
       request_epoch <= '0;
     end else if (accept) begin
       if (cmd_in.flit.first) begin
-        header_count <= cmd_in.flit.last ? 2'd0 : 2'd1;
+        header_count <= cmd_in.flit.last ? HEADER_NONE : HEADER_ROUTE;
         received <= '0;
         request_slots <= flit_route.slot_mask;
         request_port <= cmd_in.flit.port;
         request_epoch <= cmd_in.flit.epoch;
-      end else if (header_count == 2'd1) begin
-        header_count <= cmd_in.flit.last ? 2'd0 : 2'd2;
+      end else if (header_count == HEADER_ROUTE) begin
+        header_count <= cmd_in.flit.last ? HEADER_NONE : HEADER_FULL;
         request_opcode <= flit_command.opcode;
         request_length <= flit_command.length;
         request_seq <= flit_command.seq;
-      end else if (header_count == 2'd2) begin
-        if (cmd_in.flit.last) header_count <= 2'd0;
-        if (received <= PAYLOAD_COUNT_BITS'(MAX_CMD_PAYLOAD)) received <= received + 1'b1;
+      end else if (header_count == HEADER_FULL) begin
+        if (cmd_in.flit.last) header_count <= HEADER_NONE;
+        if (received <= CMD_COUNT_BITS'(MAX_CMD_PAYLOAD)) received <= received + 1'b1;
       end
     end
   end
@@ -114,9 +126,9 @@ module tmb_node_ctrl
   always_ff @(posedge clk) begin
     if (rst) begin
       payload <= '0;
-    end else if (accept && !cmd_in.flit.first && header_count == 2'd2 &&
-                 received < PAYLOAD_COUNT_BITS'(MAX_CMD_PAYLOAD)) begin
-      payload[received[4:0]] <= cmd_in.flit.data;
+    end else if (accept && !cmd_in.flit.first && header_count == HEADER_FULL &&
+                 received < CMD_COUNT_BITS'(MAX_CMD_PAYLOAD)) begin
+      payload[received[CMD_INDEX_BITS-1:0]] <= cmd_in.flit.data;
     end
   end
 
@@ -133,7 +145,7 @@ module tmb_node_ctrl
 
   assign arriving_info = opcode_info(flit_command.opcode);
   assign hold_arriving = ctrl_state == CTRL_RECEIVE && cmd_in.valid && !cmd_in.flit.first &&
-      header_count == 2'd1 && arriving_info.scan_class;
+      header_count == HEADER_ROUTE && arriving_info.scan_class;
   assign scan_hold = hold_active || hold_arriving;
 
   always_ff @(posedge clk) begin
@@ -163,7 +175,7 @@ module tmb_node_ctrl
 
   // NODE STATE
   march_element_t [MAX_ELEMENTS-1:0] elements;
-  logic [4:0] element_count;
+  logic [ELEMENT_COUNT_BITS-1:0] element_count;
   logic [STRIDE_BITS-1:0] stride_log2;
   logic configured;
   logic alg_rdw;
@@ -212,11 +224,11 @@ module tmb_node_ctrl
   status_e decode_status;
   logic [SLOTS-1:0] decode_acted;
   logic [SLOTS-1:0] decode_refused;
-  logic [2:0] decode_acted_count;
+  logic [SLOT_COUNT_BITS-1:0] decode_acted_count;
   logic decode_flag_response;
   len_t decode_response_length;
   logic [SLOT_BITS-1:0] decode_target_slot;
-  logic [4:0] decode_config_count;
+  logic [ELEMENT_COUNT_BITS-1:0] decode_config_count;
   logic [STRIDE_BITS-1:0] decode_config_stride;
   logic decode_config_rdw;
   logic decode_config_operations;
@@ -226,8 +238,8 @@ module tmb_node_ctrl
   logic [SLOT_BITS-1:0] decode_bp_slot;
   logic [ROW_BITS-1:0] decode_bp_row;
   logic [ROW_BITS-1:0] decode_bp_mask;
-  logic [3:0] decode_fail_returned;
-  logic [3:0] decode_fail_left;
+  logic [RECORD_COUNT_BITS-1:0] decode_fail_returned;
+  logic [RECORD_COUNT_BITS-1:0] decode_fail_left;
 
   tmb_node_decode #(
       .NODE_ID(NODE_ID)
@@ -270,11 +282,11 @@ module tmb_node_ctrl
   status_e verdict_status;
   logic [SLOTS-1:0] verdict_acted;
   logic [SLOTS-1:0] verdict_refused;
-  logic [2:0] verdict_acted_count;
+  logic [SLOT_COUNT_BITS-1:0] verdict_acted_count;
   logic verdict_flag_response;
   len_t verdict_length;
   logic [SLOT_BITS-1:0] verdict_slot;
-  logic [4:0] verdict_config_count;
+  logic [ELEMENT_COUNT_BITS-1:0] verdict_config_count;
   logic [STRIDE_BITS-1:0] verdict_config_stride;
   logic verdict_config_rdw;
   logic verdict_config_operations;
@@ -284,9 +296,9 @@ module tmb_node_ctrl
   logic [SLOT_BITS-1:0] verdict_bp_slot;
   logic [ROW_BITS-1:0] verdict_bp_row;
   logic [ROW_BITS-1:0] verdict_bp_mask;
-  logic [3:0] verdict_fail_returned;
-  logic [3:0] verdict_fail_left;
-  logic [15:0] verdict_dropped;
+  logic [RECORD_COUNT_BITS-1:0] verdict_fail_returned;
+  logic [RECORD_COUNT_BITS-1:0] verdict_fail_left;
+  logic [FAIL_COUNTER_BITS-1:0] verdict_dropped;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -343,12 +355,12 @@ module tmb_node_ctrl
   repair_cols_word_t repair_cols;
   // verilator lint_on UNUSEDSIGNAL
   start_flags_t start_request;
-  logic [3:0] fail_ack;
+  logic [RECORD_COUNT_BITS-1:0] fail_ack;
 
   assign fail_read = fail_read_t'(payload[0]);
   assign scan_config = scan_config_t'(payload[0]);
   assign repair_rows = repair_rows_word_t'(payload[0]);
-  assign repair_cols = repair_cols_word_t'(payload[1]);
+  assign repair_cols = repair_cols_word_t'(payload[REPAIR_COLS_WORD]);
   assign start_request = start_flags_t'(payload[0]);
   assign fail_ack = fail_read.acknowledge;
 
@@ -405,7 +417,7 @@ module tmb_node_ctrl
             fail_clear_pulse <= decode_acted;
           end
           OP_WRITE_REPAIR: repair_write_pulse[decode_target_slot] <= 1'b1;
-          OP_READ_FAIL: pop_pulse <= fail_ack != 4'd0;
+          OP_READ_FAIL: pop_pulse <= fail_ack != '0;
           OP_RUN_RA: ra_run <= decode_acted;
           OP_APPLY_RA: apply_pulse <= decode_acted;
           default: ;
@@ -444,7 +456,7 @@ module tmb_node_ctrl
       for (int s = 0; s < SLOTS; s++) begin
         if (decode_acted[s]) begin
           run_flags[s] <= start_request;
-          run_background[s] <= payload[1];
+          run_background[s] <= payload[START_BACKGROUND_WORD];
           diagnosis[s] <= start_request.diagnosis;
           stop_on_fail[s] <= start_request.stop_on_fail;
         end
@@ -472,7 +484,8 @@ module tmb_node_ctrl
       alg_operations <= 1'b0;
     end else if (execute_ok && request_opcode == OP_CONFIG_ALG) begin
       for (int e = 0; e < MAX_ELEMENTS; e++) begin
-        elements[e] <= (5'(e) < verdict_config_count) ? march_element_t'(payload[e+1]) : '0;
+        elements[e] <= (ELEMENT_COUNT_BITS'(e) < verdict_config_count) ?
+            march_element_t'(payload[ALG_ELEMENT_WORD+e]) : '0;
       end
       element_count <= verdict_config_count;
       stride_log2 <= verdict_config_stride;
@@ -496,7 +509,7 @@ module tmb_node_ctrl
         scan_chain_length <= scan_config.chain_length;
         scan_capture_count <= scan_config.capture_count;
         scan_compare <= scan_config.compare;
-        scan_compare_mask <= payload[1][CHAINS_PER_NODE-1:0];
+        scan_compare_mask <= payload[SCAN_MASK_WORD][CHAINS_PER_NODE-1:0];
       end
     end
   end
@@ -505,12 +518,8 @@ module tmb_node_ctrl
   logic [MAX_DATA_BITS-1:0] bp_value_words;
   logic [MAX_DATA_BITS-1:0] bp_mask_words;
 
-  assign bp_value_words = MAX_DATA_BITS'({
-    payload[7], payload[6], payload[5], payload[4], payload[3]
-  });
-  assign bp_mask_words = MAX_DATA_BITS'({
-    payload[12], payload[11], payload[10], payload[9], payload[8]
-  });
+  assign bp_value_words = MAX_DATA_BITS'(payload[BP_VALUE_WORD+BP_DATA_WORDS-1:BP_VALUE_WORD]);
+  assign bp_mask_words  = MAX_DATA_BITS'(payload[BP_MASK_WORD+BP_DATA_WORDS-1:BP_MASK_WORD]);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -567,8 +576,8 @@ module tmb_node_ctrl
   end
 
   // FAIL CAPTURE PORT
-  logic [2:0] read_record;
-  logic [2:0] read_word;
+  logic [RECORD_INDEX_BITS-1:0] read_record;
+  logic [ RECORD_WORD_BITS-1:0] read_word;
 
   assign fail_ctrl.diagnosis = diagnosis;
   assign fail_ctrl.stop_on_fail = stop_on_fail;
@@ -588,7 +597,7 @@ module tmb_node_ctrl
   logic [SLOTS-1:0][OP_INDEX_BITS-1:0] stop_op;
   logic [SLOTS-1:0][ROW_BITS-1:0] stop_row;
   word_t [SLOTS-1:0] run_cycles;
-  logic [5:0] payload_index;
+  logic [RSP_INDEX_BITS-1:0] payload_index;
   word_t payload_word;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_stop

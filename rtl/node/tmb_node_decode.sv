@@ -6,44 +6,44 @@ module tmb_node_decode
     parameter int NODE_ID = 0
 ) (
     // REQUEST
-    input logic  [OPCODE_BITS-1:0] opcode,
-    input len_t                    length,
-    input logic  [            5:0] received,   // payload words held
-    input logic  [      SLOTS-1:0] slot_mask,
-    input word_t [ MAX_ELEMENTS:0] payload,    // the words any check looks at
+    input logic  [   OPCODE_BITS-1:0] opcode,
+    input len_t                       length,
+    input logic  [CMD_COUNT_BITS-1:0] received,   // payload words held
+    input logic  [         SLOTS-1:0] slot_mask,
+    input word_t [    MAX_ELEMENTS:0] payload,    // the words any check looks at
 
     // NODE STATE
-    input array_state_e [      SLOTS-1:0]      array_state,
-    input logic         [      SLOTS-1:0]      run_open,     // the last operation is still to issue
-    input logic                                configured,
-    input logic         [WEIGHT_BITS-1:0]      budget,
-    input logic         [      SLOTS-1:0][3:0] occupancy,
-    input logic                                alg_rdw,
-    input logic         [      SLOTS-1:0]      raw_view,     // of the latest run
-    input logic         [      SLOTS-1:0]      ra_repaired,
+    input array_state_e [SLOTS-1:0] array_state,
+    input logic [SLOTS-1:0] run_open,  // the last operation is still to issue
+    input logic configured,
+    input logic [WEIGHT_BITS-1:0] budget,
+    input logic [SLOTS-1:0][RECORD_COUNT_BITS-1:0] occupancy,
+    input logic alg_rdw,
+    input logic [SLOTS-1:0] raw_view,  // of the latest run
+    input logic [SLOTS-1:0] ra_repaired,
 
     // VERDICT
-    output status_e             status,
-    output logic    [SLOTS-1:0] acted,
-    output logic    [SLOTS-1:0] refused,
-    output logic    [      2:0] acted_count,
-    output logic                flag_response,   // two-word flag and count payload
-    output len_t                response_length,
+    output status_e                       status,
+    output logic    [          SLOTS-1:0] acted,
+    output logic    [          SLOTS-1:0] refused,
+    output logic    [SLOT_COUNT_BITS-1:0] acted_count,
+    output logic                          flag_response,   // two-word flag and count payload
+    output len_t                          response_length,
 
     // DERIVED FIELDS
-    output logic [  SLOT_BITS-1:0] target_slot,
-    output logic [            4:0] config_count,
-    output logic [STRIDE_BITS-1:0] config_stride,
-    output logic                   config_rdw,
-    output logic                   config_operations,  // some element is not a pause
-    output logic                   bp_index,
-    output logic                   bp_data_enable,
-    output logic                   bp_arm,
-    output logic [  SLOT_BITS-1:0] bp_target_slot,
-    output logic [   ROW_BITS-1:0] bp_target_row,
-    output logic [   ROW_BITS-1:0] bp_target_mask,
-    output logic [            3:0] fail_returned,
-    output logic [            3:0] fail_left
+    output logic [         SLOT_BITS-1:0] target_slot,
+    output logic [ELEMENT_COUNT_BITS-1:0] config_count,
+    output logic [       STRIDE_BITS-1:0] config_stride,
+    output logic                          config_rdw,
+    output logic                          config_operations,  // some element is not a pause
+    output logic                          bp_index,
+    output logic                          bp_data_enable,
+    output logic                          bp_arm,
+    output logic [         SLOT_BITS-1:0] bp_target_slot,
+    output logic [          ROW_BITS-1:0] bp_target_row,
+    output logic [          ROW_BITS-1:0] bp_target_mask,
+    output logic [ RECORD_COUNT_BITS-1:0] fail_returned,
+    output logic [ RECORD_COUNT_BITS-1:0] fail_left
 );
 
   localparam int LANE_BITS = $clog2(RF_LANES);
@@ -116,7 +116,7 @@ module tmb_node_decode
 
   // CONFIG_ALG FIELDS
   alg_header_t header;
-  logic [4:0] element_count;
+  logic [ELEMENT_COUNT_BITS-1:0] element_count;
   logic [MAX_ELEMENTS-1:0] element_used;
   logic [MAX_ELEMENTS-1:0] element_reserved;
   logic [MAX_ELEMENTS-1:0] element_rdw;
@@ -137,7 +137,7 @@ module tmb_node_decode
     logic [MAX_OPS-1:0] unknown_ops;
 
     assign element = march_element_t'(payload[e+1]);
-    assign element_used[e] = 5'(e) < element_count;
+    assign element_used[e] = ELEMENT_COUNT_BITS'(e) < element_count;
     assign element_reserved[e] = element.pause ? (payload[e+1][30:24] != '0) :
         (element.reserved != '0 || unknown_ops != '0);
 
@@ -157,7 +157,7 @@ module tmb_node_decode
 
   assign config_rdw = (element_used & element_rdw) != '0;
   assign config_operations = (element_used & ~element_pause) != '0;
-  assign config_bad = element_count == 5'd0 || element_count > 5'(MAX_ELEMENTS) ||
+  assign config_bad = element_count == '0 || element_count > ELEMENT_COUNT_BITS'(MAX_ELEMENTS) ||
       length != len_t'(element_count) + 1'b1 || header.reserved_low != '0 ||
       header.reserved_high != '0 || 32'(header.stride_log2) >= MIN_ADDR_BITS ||
       (element_used & element_reserved) != '0;
@@ -216,16 +216,16 @@ module tmb_node_decode
 
   // READ_FAIL FIELDS
   fail_read_t fail_read;
-  logic [3:0] fail_occupancy;
-  logic [3:0] fail_ack;
-  logic [3:0] fail_max;
+  logic [RECORD_COUNT_BITS-1:0] fail_occupancy;
+  logic [RECORD_COUNT_BITS-1:0] fail_ack;
+  logic [RECORD_COUNT_BITS-1:0] fail_max;
 
   assign fail_read = fail_read_t'(payload[0]);
   assign fail_occupancy = occupancy[target_slot];
   assign fail_ack = fail_read.acknowledge;
-  assign fail_max = (fail_read.max_records == 4'd0 ||
-      fail_read.max_records > 4'(MAX_RECORDS_PER_READ)) ?
-      4'(MAX_RECORDS_PER_READ) : fail_read.max_records;
+  assign fail_max = (fail_read.max_records == '0 ||
+      fail_read.max_records > RECORD_COUNT_BITS'(MAX_RECORDS_PER_READ)) ?
+      RECORD_COUNT_BITS'(MAX_RECORDS_PER_READ) : fail_read.max_records;
   assign fail_left = fail_occupancy - fail_ack;
   assign fail_returned = (fail_left < fail_max) ? fail_left : fail_max;
 

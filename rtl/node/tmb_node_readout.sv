@@ -14,15 +14,15 @@ module tmb_node_readout
     input word_t [MAX_CMD_PAYLOAD-1:0] payload,
 
     // VERDICT
-    input status_e                    status,
-    input logic                       flag_response,
-    input logic    [       SLOTS-1:0] acted,
-    input logic    [       SLOTS-1:0] refused,
-    input logic    [             2:0] acted_count,
-    input logic    [   SLOT_BITS-1:0] slot,
-    input logic    [COUNTER_BITS-1:0] dropped,
-    input logic    [             3:0] fail_left,
-    input logic    [             3:0] fail_returned,
+    input status_e                         status,
+    input logic                            flag_response,
+    input logic    [            SLOTS-1:0] acted,
+    input logic    [            SLOTS-1:0] refused,
+    input logic    [  SLOT_COUNT_BITS-1:0] acted_count,
+    input logic    [        SLOT_BITS-1:0] slot,
+    input logic    [FAIL_COUNTER_BITS-1:0] dropped,
+    input logic    [RECORD_COUNT_BITS-1:0] fail_left,
+    input logic    [RECORD_COUNT_BITS-1:0] fail_returned,
 
     // NODE STATE
     input logic         [WEIGHT_BITS-1:0]                    budget,
@@ -37,22 +37,22 @@ module tmb_node_readout
     input repair_t      [      SLOTS-1:0]                    repair_active,
 
     // FAIL COUNTERS
-    input logic [SLOTS-1:0][             3:0] occupancy,
-    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_reads,
-    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_rows,
-    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_cols,
-    input logic [SLOTS-1:0][COUNTER_BITS-1:0] fail_dropped,
+    input logic [SLOTS-1:0][RECORD_COUNT_BITS-1:0] occupancy,
+    input logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_reads,
+    input logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_rows,
+    input logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_cols,
+    input logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_dropped,
 
     // SCAN AND REDUNDANCY ANALYSIS
-    input word_t                  [      3:0]      scan_report,
-    input tmb_ra_pkg::ra_result_e [SLOTS-1:0]      ra_result,
-    input repair_t                [SLOTS-1:0]      ra_repair,
-    input logic                   [SLOTS-1:0][1:0] ra_rows_used,
-    input logic                   [SLOTS-1:0][1:0] ra_cols_used,
+    input word_t                  [SCAN_REPORT_WORDS-1:0]      scan_report,
+    input tmb_ra_pkg::ra_result_e [            SLOTS-1:0]      ra_result,
+    input repair_t                [            SLOTS-1:0]      ra_repair,
+    input logic                   [            SLOTS-1:0][1:0] ra_rows_used,
+    input logic                   [            SLOTS-1:0][1:0] ra_cols_used,
 
     // PAYLOAD WORD
-    input  logic  [5:0] payload_index,
-    output word_t       payload_word
+    input  logic  [RSP_INDEX_BITS-1:0] payload_index,
+    output word_t                      payload_word
 );
 
   localparam int STATUS_WORDS = 1 + SLOTS * STATUS_WORDS_PER_SLOT;
@@ -129,7 +129,7 @@ module tmb_node_readout
   // SCAN REPORT SNAPSHOT
   // The unload goes on while the response words are issued, so a SCAN_READ answers from the report
   // as it stood in its decode clock.
-  word_t [3:0] scan_snapshot;
+  word_t [SCAN_REPORT_WORDS-1:0] scan_snapshot;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -151,7 +151,7 @@ module tmb_node_readout
   always_comb begin
     status_word = status_snapshot[0];
     for (int w = 1; w < STATUS_WORDS; w++) begin
-      if (payload_index == 6'(w)) status_word = status_snapshot[w];
+      if (payload_index == RSP_INDEX_BITS'(w)) status_word = status_snapshot[w];
     end
   end
 
@@ -180,7 +180,7 @@ module tmb_node_readout
       payload_word = (payload_index == 6'd0) ? word_t'(repair_rows) : word_t'(repair_cols);
     end else if (status == ST_OK) begin
       case (opcode)
-        OP_ECHO: payload_word = payload[payload_index[4:0]];
+        OP_ECHO: payload_word = payload[payload_index[CMD_INDEX_BITS-1:0]];
         OP_READ_STATUS: payload_word = status_word;
         OP_READ_RA: begin
           unique case (payload_index)
@@ -193,7 +193,7 @@ module tmb_node_readout
             default: payload_word = ra_cols;
           endcase
         end
-        OP_SCAN_READ: payload_word = scan_snapshot[payload_index[1:0]];
+        OP_SCAN_READ: payload_word = scan_snapshot[payload_index[$clog2(SCAN_REPORT_WORDS)-1:0]];
         OP_READ_FAIL: payload_word = {8'd0, dropped, fail_left, fail_returned};
         default: payload_word = '0;
       endcase

@@ -17,11 +17,11 @@ module tmb_node_response
     output logic     done,     // one cycle, the last word has been issued
 
     // PAYLOAD WORDS
-    output logic  [5:0] payload_index,
-    input  word_t       payload_word,   // combinational for payload_index
-    output logic  [2:0] read_record,
-    output logic  [2:0] read_word,
-    input  word_t       read_data,      // one cycle after read_record and read_word
+    output logic [RSP_INDEX_BITS-1:0] payload_index,
+    input word_t payload_word,  // combinational for payload_index
+    output logic [RECORD_INDEX_BITS-1:0] read_record,
+    output logic [RECORD_WORD_BITS-1:0] read_word,
+    input word_t read_data,  // one cycle after read_record and read_word
 
     tmb_stream_if.source rsp_out
 );
@@ -79,7 +79,7 @@ module tmb_node_response
   assign word_total = 7'(held_command.length) + 7'(HEADER_WORDS);
   assign last_word = word_index == word_total - 1'b1;
   assign record_word = held_records && word_index > 7'(HEADER_WORDS);
-  assign payload_index = 6'(word_index - 7'(HEADER_WORDS));
+  assign payload_index = RSP_INDEX_BITS'(word_index - 7'(HEADER_WORDS));
 
   // Issue only when the queue can take every word already in flight
   assign issue = busy && (32'(queue_count) + 32'(stage_valid) < QUEUE_DEPTH);
@@ -109,7 +109,7 @@ module tmb_node_response
       end else if (issue) begin
         word_index <= word_index + 1'b1;
         if (record_word) begin
-          if (read_word == 3'(RECORD_WORDS - 1)) begin
+          if (read_word == RECORD_WORD_BITS'(RECORD_WORDS - 1)) begin
             read_word   <= '0;
             read_record <= read_record + 1'b1;
           end else begin

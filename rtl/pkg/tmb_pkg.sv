@@ -14,8 +14,11 @@ package tmb_pkg;
   localparam int SLOT_MASK_BITS = 4;
   localparam int SLOT_BITS = 2;
   localparam int MAX_CMD_PAYLOAD = 32;
+  localparam int CMD_INDEX_BITS = $clog2(MAX_CMD_PAYLOAD);
+  localparam int CMD_COUNT_BITS = CMD_INDEX_BITS + 1;  // counts past MAX_CMD_PAYLOAD
   localparam int MAX_SCAN_PAYLOAD = 256;
   localparam int MAX_RSP_PAYLOAD = 64;
+  localparam int RSP_INDEX_BITS = $clog2(MAX_RSP_PAYLOAD);
   localparam int MAX_PACKET_WORDS = MAX_SCAN_PAYLOAD + 4;
   localparam int HEADER_WORDS = 2;  // route and command words on the ring
   localparam logic [NODE_ID_BITS-1:0] DEST_ROOT = 5'h1F;
@@ -287,6 +290,7 @@ package tmb_pkg;
   localparam int MAX_ELEMENTS = 16;
   localparam int MAX_OPS = 8;
   localparam int ELEMENT_BITS = 4;
+  localparam int ELEMENT_COUNT_BITS = ELEMENT_BITS + 1;  // 0 to MAX_ELEMENTS
   localparam int OP_INDEX_BITS = 3;
   localparam int PAUSE_BITS = 24;
   localparam int ROW_BITS = 12;
@@ -321,9 +325,9 @@ package tmb_pkg;
 
   typedef struct packed {
     logic [15:0] reserved_high;
-    logic [3:0]  stride_log2;
-    logic [6:0]  reserved_low;
-    logic [4:0]  element_count;
+    logic [STRIDE_BITS-1:0] stride_log2;
+    logic [6:0] reserved_low;
+    logic [ELEMENT_COUNT_BITS-1:0] element_count;
   } alg_header_t;
 
   typedef enum logic [2:0] {
@@ -387,12 +391,16 @@ package tmb_pkg;
   localparam int SYNDROME_WORDS = 5;
   localparam int RECORD_WORDS = 2 + SYNDROME_WORDS;
   localparam int MAX_RECORDS_PER_READ = 8;
+  localparam int RECORD_INDEX_BITS = $clog2(MAX_RECORDS_PER_READ);  // record of one read
+  localparam int RECORD_WORD_BITS = $clog2(RECORD_WORDS);  // word of one record
+  localparam int RECORD_COUNT_BITS = $clog2(FAIL_FIFO_DEPTH + 1);  // records held or acknowledged
+  localparam int FAIL_COUNTER_BITS = 16;
 
   // READ_FAIL payload word 0
   typedef struct packed {
     logic [23:0] reserved;
-    logic [3:0]  max_records;  // 0 reads the most allowed
-    logic [3:0]  acknowledge;
+    logic [RECORD_COUNT_BITS-1:0] max_records;  // 0 reads the most allowed
+    logic [RECORD_COUNT_BITS-1:0] acknowledge;
   } fail_read_t;
 
   typedef struct packed {
@@ -449,13 +457,16 @@ package tmb_pkg;
 
   // NODE STATUS AND SCAN SETTINGS
   localparam int STATUS_WORDS_PER_SLOT = 5;
+  localparam int SCAN_LENGTH_BITS = 16;
+  localparam int CAPTURE_COUNT_BITS = 4;
+  localparam int SCAN_REPORT_WORDS = 4;
 
   // SCAN_CONFIG payload word 0
   typedef struct packed {
-    logic [10:0] reserved;
-    logic        compare;        // 0 MISR, 1 compare
-    logic [3:0]  capture_count;
-    logic [15:0] chain_length;   // in vectors
+    logic [10:0]                   reserved;
+    logic                          compare;        // 0 MISR, 1 compare
+    logic [CAPTURE_COUNT_BITS-1:0] capture_count;
+    logic [SCAN_LENGTH_BITS-1:0]   chain_length;   // in vectors
   } scan_config_t;
 
   // INGRESS COUNTERS AND SETTINGS

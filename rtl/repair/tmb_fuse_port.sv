@@ -31,6 +31,7 @@ module tmb_fuse_port
 
   localparam logic [1:0] OPERATION_READ = 2'd1;
   localparam logic [1:0] OPERATION_PROGRAM = 2'd2;
+  localparam logic [1:0] PHASE_LAST = 2'd3;
 
   typedef enum logic [2:0] {
     FUSE_IDLE,
@@ -57,7 +58,7 @@ module tmb_fuse_port
   end
 
   assign fuse_clk = phase[1];
-  assign step = (phase == 2'd3);
+  assign step = (phase == PHASE_LAST);
 
   // TRANSACTION
   fuse_state_e state;

@@ -12,18 +12,18 @@ module tmb_scan_node
     tmb_stream_if.sink scan_flits,
 
     // SETTINGS FROM THE NODE CONTROLLER
-    input logic                       config_write,
-    input logic [               15:0] config_chain_length,   // unload shifts after a capture
-    input logic [                3:0] config_capture_count,
-    input logic                       config_compare,
-    input logic [CHAINS_PER_NODE-1:0] config_compare_mask,
+    input logic                          config_write,
+    input logic [  SCAN_LENGTH_BITS-1:0] config_chain_length,   // unload shifts after a capture
+    input logic [CAPTURE_COUNT_BITS-1:0] config_capture_count,
+    input logic                          config_compare,
+    input logic [   CHAINS_PER_NODE-1:0] config_compare_mask,
 
     // ROOT SIDEBAND
     input  logic capture_strobe,
     output logic scan_idle,
 
     // RESULTS
-    output word_t [3:0] report,
+    output word_t [SCAN_REPORT_WORDS-1:0] report,
 
     // CHAINS
     output logic                       scan_clk,
@@ -38,13 +38,19 @@ module tmb_scan_node
   localparam int WORD_INDEX_BITS = (VECTOR_WORDS > 1) ? $clog2(VECTOR_WORDS) : 1;
   localparam int NODE_WORD = (NODE_ID * CHAINS_PER_NODE) / WORD_BITS;
   localparam int NODE_SHIFT = (NODE_ID * CHAINS_PER_NODE) % WORD_BITS;
-  localparam int COUNT_BITS = 16;
+  localparam int COUNT_BITS = SCAN_LENGTH_BITS;
   localparam int SHIFT_PHASES = 4;
   // A node takes one entry per vector, so with a vector of at least SHIFT_PHASES words its slice
   // of a packet arrives no faster than the engine shifts. The next packet may then fill the half
   // that is shifting, behind the engine.
   localparam bit FILL_BEHIND = VECTOR_WORDS >= SHIFT_PHASES;
   localparam logic [31:0] MISR_TAPS = 32'h0040_0007;  // x^22 + x^2 + x + 1 below x^32
+
+  // Clocks of one scan clock period
+  localparam logic [1:0] PHASE_SETUP = 2'd0;
+  localparam logic [1:0] PHASE_RISE = 2'd1;  // the scan clock rises at its end
+  localparam logic [1:0] PHASE_UNLOAD = 2'd2;
+  localparam logic [1:0] PHASE_ADVANCE = 2'd3;
 
   typedef logic [CHAINS_PER_NODE-1:0] slice_t;
 
@@ -68,15 +74,15 @@ module tmb_scan_node
   } engine_state_e;
 
   // SETTINGS
-  logic [15:0] chain_length;
-  logic [3:0] capture_count;
+  logic [SCAN_LENGTH_BITS-1:0] chain_length;
+  logic [CAPTURE_COUNT_BITS-1:0] capture_count;
   logic compare_mode;
   slice_t compare_mask;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       chain_length  <= '0;
-      capture_count <= 4'd1;
+      capture_count <= CAPTURE_COUNT_BITS'(1);
       compare_mode  <= 1'b0;
       compare_mask  <= '0;
     end else if (config_write) begin
@@ -205,7 +211,7 @@ module tmb_scan_node
   logic [1:0] phase;
   logic [ENTRY_BITS-1:0] shift_index;
   logic [ENTRY_BITS-1:0] shift_next;
-  logic [3:0] pulses_left;
+  logic [CAPTURE_COUNT_BITS-1:0] pulses_left;
   logic capture_pending;
   logic capture_go;
   logic shift_ready;
@@ -220,13 +226,14 @@ module tmb_scan_node
   logic step_compare;
   slice_t step_expected;
   slice_t step_out;
-  logic [15:0] unload_left;
+  logic [SCAN_LENGTH_BITS-1:0] unload_left;
 
   // The engine goes from the end of a shift or capture straight into the next ready packet, so
   // back-to-back packets and a capture followed by the next pattern lose no clock.
-  assign engine_quiet = engine_state == ENGINE_SHIFT && phase == 2'd3 && step_last;
+  assign engine_quiet = engine_state == ENGINE_SHIFT && phase == PHASE_ADVANCE && step_last;
   assign engine_free = engine_state == ENGINE_IDLE || engine_quiet ||
-      (engine_state == ENGINE_CAPTURE && phase == 2'd3 && pulses_left <= 4'd1);
+      (engine_state == ENGINE_CAPTURE && phase == PHASE_ADVANCE &&
+      pulses_left <= CAPTURE_COUNT_BITS'(1));
   assign start_slot = (engine_state == ENGINE_SHIFT) ? !shift_slot : shift_slot;
   assign shift_ready = slot_state[start_slot] == SLOT_READY && !slot_late[start_slot];
   assign capture_go = engine_state == ENGINE_IDLE && (capture_pending || capture_strobe);
@@ -265,12 +272,12 @@ module tmb_scan_node
       unique case (engine_state)
         // The first capture pulse starts in the clock of the strobe
         ENGINE_IDLE: begin
-          phase <= '0;
+          phase <= PHASE_SETUP;
           if (capture_go) begin
             capture_pending <= 1'b0;
             engine_state <= ENGINE_CAPTURE;
             pulses_left <= capture_count;
-            phase <= 2'd1;
+            phase <= PHASE_RISE;
             gate_enable <= 1'b1;
             scan_enable <= 1'b0;
           end else if (start_shift) begin
@@ -281,7 +288,7 @@ module tmb_scan_node
         ENGINE_SHIFT: begin
           phase <= phase + 1'b1;
           unique case (phase)
-            2'd0: begin
+            PHASE_SETUP: begin
               gate_enable <= 1'b1;
               scan_enable <= 1'b1;
               scan_in <= stage[shift_slot][shift_index[INDEX_BITS-1:0]];
@@ -290,8 +297,8 @@ module tmb_scan_node
               step_unload <= unload_left != '0;
               if (unload_left != '0) unload_left <= unload_left - 1'b1;
             end
-            2'd1: gate_enable <= 1'b0;
-            2'd2: ;
+            PHASE_RISE:   gate_enable <= 1'b0;
+            PHASE_UNLOAD: ;
             default: begin
               shift_index <= shift_next;
               if (step_last) begin
@@ -305,15 +312,15 @@ module tmb_scan_node
         default: begin
           phase <= phase + 1'b1;
           unique case (phase)
-            2'd0: begin
+            PHASE_SETUP: begin
               gate_enable <= 1'b1;
               scan_enable <= 1'b0;
             end
-            2'd1: gate_enable <= 1'b0;
-            2'd2: ;
+            PHASE_RISE:   gate_enable <= 1'b0;
+            PHASE_UNLOAD: ;
             default: begin
               pulses_left <= pulses_left - 1'b1;
-              if (pulses_left <= 4'd1) begin
+              if (pulses_left <= CAPTURE_COUNT_BITS'(1)) begin
                 engine_state <= start_shift ? ENGINE_SHIFT : ENGINE_IDLE;
                 unload_left  <= chain_length;
               end
@@ -333,10 +340,10 @@ module tmb_scan_node
     end
   end
 
-  // The scan clock rises at the edge that ends phase 1, so the chain outputs sampled there are
+  // The scan clock rises at the edge that ends PHASE_RISE, so the chain outputs sampled there are
   // the bits leaving the chains.
   always_ff @(posedge clk) begin
-    if (engine_state == ENGINE_SHIFT && phase == 2'd1) begin
+    if (engine_state == ENGINE_SHIFT && phase == PHASE_RISE) begin
       step_out <= scan_out;
     end
   end
@@ -372,7 +379,7 @@ module tmb_scan_node
   slice_t step_diff;
   logic unload_now;
 
-  assign unload_now = engine_state == ENGINE_SHIFT && phase == 2'd2 && step_unload;
+  assign unload_now = engine_state == ENGINE_SHIFT && phase == PHASE_UNLOAD && step_unload;
   assign step_diff  = (step_out ^ step_expected) & compare_mask;
 
   always_ff @(posedge clk) begin

@@ -5,6 +5,7 @@ package tmb_build_pkg;
   localparam int NODES = 16;
   localparam int NODE_BITS = 4;
   localparam int SLOTS = 4;
+  localparam int SLOT_COUNT_BITS = $clog2(SLOTS + 1);
   localparam int ARRAYS = NODES * SLOTS;
   localparam int ARRAY_BITS = 6;
 
