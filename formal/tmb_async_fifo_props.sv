@@ -3,13 +3,13 @@ module tmb_async_fifo_props #(
     parameter int WIDTH = 2,
     parameter int DEPTH = 4
 ) (
-    input logic             write_clk,
-    input logic             read_clk,
-    input logic             write_rst,
-    input logic             read_rst,
-    input logic             write_valid,
-    input logic [WIDTH-1:0] write_data,
-    input logic             read_ready,
+    input logic                     write_clk,
+    input logic                     read_clk,
+    input logic                     write_rst,
+    input logic                     read_rst,
+    input logic                     write_valid,
+    input logic [        WIDTH-1:0] write_data,
+    input logic                     read_ready,
     input logic [$clog2(DEPTH)+2:0] pick_serial
 );
 
@@ -158,14 +158,14 @@ module tmb_async_fifo_props #(
   assign write_copy_1    = to_binary(dut.read_sync.stage[1][POINTER_BITS-1:0]);
   assign write_copy_0    = to_binary(dut.read_sync.stage[0][POINTER_BITS-1:0]);
 
-  assign lead[0] = '0;
-  assign lead[1] = read_copy_1 - read_copy_late;
-  assign lead[2] = read_copy_0 - read_copy_late;
-  assign lead[3] = dut.read_pointer - read_copy_late;
-  assign lead[4] = write_copy_late - read_copy_late;
-  assign lead[5] = write_copy_1 - read_copy_late;
-  assign lead[6] = write_copy_0 - read_copy_late;
-  assign lead[7] = dut.write_pointer - read_copy_late;
+  assign lead[0]         = '0;
+  assign lead[1]         = read_copy_1 - read_copy_late;
+  assign lead[2]         = read_copy_0 - read_copy_late;
+  assign lead[3]         = dut.read_pointer - read_copy_late;
+  assign lead[4]         = write_copy_late - read_copy_late;
+  assign lead[5]         = write_copy_1 - read_copy_late;
+  assign lead[6]         = write_copy_0 - read_copy_late;
+  assign lead[7]         = dut.write_pointer - read_copy_late;
 
   // Once a word has moved, both sides run, no request or acknowledge is in flight, and a down
   // flag still in flight carries a zero pointer from before the side ran.

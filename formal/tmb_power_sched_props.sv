@@ -185,7 +185,7 @@ module tmb_power_sched_props
   // While an array releases, every clock applies one release at or below its index, and only the
   // arrays below it that hold can add such a release later. Once it has no release pending it is
   // granted in the next phase 1 clock, because its slot fit holds from the clock it started.
-  int blockers[ARRAYS];
+  int blockers [ARRAYS];
   int remaining[ARRAYS];
 
   always_comb begin

@@ -91,7 +91,7 @@ module tmb_fuse_model #(
       end
     end else if (!fuse_select) begin
       cut_open <= 1'b0;
-      edge_count   <= 0;
+      edge_count <= 0;
       fuse_data_in <= 1'b0;
     end else begin
       cut_open   <= 1'b0;

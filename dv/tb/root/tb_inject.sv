@@ -317,7 +317,7 @@ module tb_inject;
             if (root_capture && root_busy) overlapped++;
             if (dut.park_valid) behind_park++;
             if (head_epoch != epoch_t'(scan_tags[0])) begin
-              fail($sformatf("scan packet tagged %0d after %0d captures", head_epoch, scan_tags[0]));
+              fail($sformatf("scan packet tag %0d after %0d captures", head_epoch, scan_tags[0]));
             end
             void'(scan_tags.pop_front());
           end else begin

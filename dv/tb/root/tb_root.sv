@@ -69,8 +69,8 @@ module tb_root;
   tmb_root_ctrl u (
       .clk,
       .rst,
-      .command (c),
-      .response(r),
+      .command       (c),
+      .response      (r),
       .busy,
       .boot_done,
       .boot_error,
@@ -82,9 +82,9 @@ module tb_root;
       .repair_response,
       .repair_status,
       .repair_data,
-      .scan_quiet     (scan_quiet),
-      .scan_idle      (scan_idle),
-      .capture_strobe (capture_strobe),
+      .scan_quiet    (scan_quiet),
+      .scan_idle     (scan_idle),
+      .capture_strobe(capture_strobe),
       .port_counters,
       .stale_drops,
       .merge_entries,
@@ -297,9 +297,11 @@ module tb_root;
     // A waiting array holds no weight, so the budget in force is accepted again
     request[1] = 1;
     repeat (10) @(posedge clk);
-    check(waiting[1] && !granted[1] && weight_used == wt(0) + wt(5), "array 1 waits outside the weight in use");
+    check(waiting[1] && !granted[1] && weight_used == wt(0) + wt(5),
+          "array 1 waits outside the weight in use");
     send(OP_SET_BUDGET, {32'(wt(0) + wt(5))});
-    check(status_of() == ST_OK && budget == wt(0) + wt(5), "budget in force accepted with an array waiting");
+    check(status_of() == ST_OK && budget == wt(0) + wt(5),
+          "budget in force accepted with an array waiting");
     request = '0;
     repeat (10) @(posedge clk);
     check(weight_used == 0 && granted == 0, "released");
@@ -317,7 +319,7 @@ module tb_root;
         send(OP_SET_BUDGET, {32'(wt(0) + wt(1) - 1)});
       join
       repeat (10) @(posedge clk);
-      check(weight_used <= budget, $sformatf("budget write meeting a request at offset %0d", offset));
+      check(weight_used <= budget, $sformatf("budget write meets a request at offset %0d", offset));
       request = '0;
       repeat (10) @(posedge clk);
     end
@@ -379,8 +381,7 @@ module tb_root;
         end
       join
       check(strobes == 1 && strobe_at > ready_at + 4 && strobe_at < ready_at + 12, $sformatf(
-            "capture strobes %0d, at clock %0d, flags settled from clock %0d", strobes, strobe_at,
-            ready_at));
+            "capture strobes %0d, at clock %0d, flags at %0d", strobes, strobe_at, ready_at));
       check(response_at > strobe_at, $sformatf(
             "capture answered at clock %0d, strobe at %0d", response_at, strobe_at));
       check(status_of() == ST_OK && rsp.size() == 2, "waiting scan capture answered");
