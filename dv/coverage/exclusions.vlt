@@ -22,7 +22,7 @@ coverage_off -file "*rtl/repair/tmb_repair_ctrl.sv" -lines 373-376
 // The command state machine names all four encodings of its two bits, so the default arm cannot
 // be reached.
 // line: default:      ctrl_state <= CTRL_RECEIVE;
-coverage_off -file "*rtl/node/tmb_node_ctrl.sv" -lines 159
+coverage_off -file "*rtl/node/tmb_node_ctrl.sv" -lines 171
 
 // Constant functions that only set localparams. They run at elaboration and never in simulation.
 // line: function automatic logic [SLOTS-1:0] two_port_slots();
