@@ -1,31 +1,28 @@
-// SRAM array model with injected faults, shared by the harness and the reference model.
-//
-// Cells and time
-//   A cell is (row, bit) of one RAM instance, where row is the address presented to the RAM and bit
-//   the index in its data word, both physical. Every RAM of an array is its own model (the main
-//   array of depth x (W + 2) and the 2 x (W + 2) spare-row array). Time is the cycle argument of each
-//   operation, which the harness takes from the clk edge counter. Rows up to 192 bits wide are held.
-//   Initial contents are random, a fixed function of the seed given at construction.
-//
-// Order of one operation
-//   1. The rows that the address reaches are found (address-decoder faults, below).
-//   2. Retention decay is applied to those rows.
-//   3. A read takes the stored value of every reached row. A write stores the data in every reached
-//      row, cell by cell, through the stuck-at and transition filters, and restarts the rows'
-//      retention timers.
-//   4. Read disturbs of the read cells are applied (read), or the coupling faults whose aggressor made
-//      a matching transition in step 3 are applied in injection order (write).
-//   5. State couplings are enforced in injection order.
-//   A 1R1W read and write in one cycle is the read followed by the write, so the read returns the old
-//   data even on the same address.
-//
-// Filters
-//   Every change of a stored bit, whatever its cause (write, coupling, disturb, decay, state
-//   coupling), passes two filters. A stuck-at cell never changes from its stuck value, and is forced
-//   to it at injection. A transition-fault cell never makes its failing transition (0 to 1 for rise,
-//   1 to 0 for fall). A change that a filter blocks is no transition and triggers nothing. Only
-//   transitions made by a write trigger coupling faults, so couplings never cascade.
-//
+#ifndef TMB_SRAM_MODEL_H
+#define TMB_SRAM_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace tmb {
+
+constexpr int kSramRowWords = 3;
+constexpr int kSramMaxWidth = 64 * kSramRowWords;
+
+using RowBits = std::array<uint64_t, kSramRowWords>;
+
+bool row_bit(const RowBits& row, int bit);
+void set_row_bit(RowBits& row, int bit, bool value);
+
+enum class FaultKind { kStuckAt, kTransition, kCouplingInversion, kCouplingIdempotent,
+                       kCouplingState, kAddressMaps, kAddressAlso, kRetention, kReadDisturb,
+                       kDeceptiveReadDisturb };
+
+enum class Edge { kRise, kFall, kAny };
+
 // Fault kinds and their text form (keys in any order, numbers decimal or 0x hex)
 //   SA0 row=R bit=B, SA1 row=R bit=B
 //     Stuck-at 0 or 1.
@@ -55,33 +52,6 @@
 //     Read-disturb: a read of the cell flips it and returns the flipped value.
 //   DRDF row=R bit=B
 //     Deceptive read-disturb: a read of the cell returns the stored value and then flips the cell.
-//
-// Out-of-range rows or bits are refused at injection and by the operations (std::out_of_range).
-#ifndef TMB_SRAM_MODEL_H
-#define TMB_SRAM_MODEL_H
-
-#include <array>
-#include <cstdint>
-#include <map>
-#include <string>
-#include <vector>
-
-namespace tmb {
-
-constexpr int kSramRowWords = 3;
-constexpr int kSramMaxWidth = 64 * kSramRowWords;
-
-using RowBits = std::array<uint64_t, kSramRowWords>;
-
-bool row_bit(const RowBits& row, int bit);
-void set_row_bit(RowBits& row, int bit, bool value);
-
-enum class FaultKind { kStuckAt, kTransition, kCouplingInversion, kCouplingIdempotent,
-                       kCouplingState, kAddressMaps, kAddressAlso, kRetention, kReadDisturb,
-                       kDeceptiveReadDisturb };
-
-enum class Edge { kRise, kFall, kAny };
-
 struct Fault {
   FaultKind kind = FaultKind::kStuckAt;
   int row = 0;                // victim or only cell, or address A
@@ -97,10 +67,37 @@ struct Fault {
   uint64_t injected = 0;      // cycle of injection
 };
 
-// Text form as documented above; parse_fault throws std::invalid_argument on bad text
+// parse_fault throws std::invalid_argument on bad text
 Fault parse_fault(const std::string& text);
 std::string to_string(const Fault& fault);
 
+// Cells and time
+//   A cell is (row, bit) of one RAM instance, where row is the address presented to the RAM and bit
+//   the index in its data word, both physical. Every RAM of an array is its own model (the main
+//   array of depth x (W + 2) and the 2 x (W + 2) spare-row array). Time is the cycle argument of each
+//   operation, which the harness takes from the clk edge counter. Rows up to 192 bits wide are held.
+//   Initial contents are random, a fixed function of the seed given at construction.
+//
+// Order of one operation
+//   1. The rows that the address reaches are found (address-decoder faults, below).
+//   2. Retention decay is applied to those rows.
+//   3. A read takes the stored value of every reached row. A write stores the data in every reached
+//      row, cell by cell, through the stuck-at and transition filters, and restarts the rows'
+//      retention timers.
+//   4. Read disturbs of the read cells are applied (read), or the coupling faults whose aggressor made
+//      a matching transition in step 3 are applied in injection order (write).
+//   5. State couplings are enforced in injection order.
+//   A 1R1W read and write in one cycle is the read followed by the write, so the read returns the old
+//   data even on the same address.
+//
+// Filters
+//   Every change of a stored bit, whatever its cause (write, coupling, disturb, decay, state
+//   coupling), passes two filters. A stuck-at cell never changes from its stuck value, and is forced
+//   to it at injection. A transition-fault cell never makes its failing transition (0 to 1 for rise,
+//   1 to 0 for fall). A change that a filter blocks is no transition and triggers nothing. Only
+//   transitions made by a write trigger coupling faults, so couplings never cascade.
+//
+// Out-of-range rows or bits are refused at injection and by the operations (std::out_of_range).
 class SramModel {
  public:
   SramModel(int depth, int width, uint64_t seed);
