@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_async_fifo with resets and flushes of either side at any clock.
 module tmb_async_fifo_clear_props #(
     parameter int DEPTH = 4,
     parameter int CHECK = 0   // 0 words and the peer's pointer at a run, 1 acknowledge tags

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_async_fifo that follows one arbitrary word across the two clocks.
 module tmb_async_fifo_props #(
     parameter int WIDTH = 2,
     parameter int DEPTH = 4

@@ -1,4 +1,3 @@
-// Proof build: 2 lane partitions, 8 arrays, with the small build's slot descriptors.
 package tmb_build_pkg;
 
   // NODES AND ARRAYS

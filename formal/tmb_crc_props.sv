@@ -1,4 +1,3 @@
-// Proof that the word form of CRC-32 used by the framer proof equals the bit-serial definition.
 module tmb_crc_props
   import tmb_crc_pkg::*;
 (

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_fail_fifo that follows one arbitrary record from push to removal.
 module tmb_fail_fifo_props #(
     parameter int WIDTH = 4,
     parameter int DEPTH = 8

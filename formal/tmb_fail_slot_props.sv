@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_fail_slot in diagnosis mode, with a sequencer that reserves before it reads.
 module tmb_fail_slot_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_fifo that follows two arbitrary pushed words through the queue.
 module tmb_fifo_props #(
     parameter int WIDTH = 4,
     parameter int DEPTH = 4

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_framer that parses the input words by the packet rules and matches every packet that leaves.
 module tmb_framer_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_merge that follows one multicast, chosen by the solver, from allocation to its answer.
 module tmb_merge_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_power_sched with free request, budget and rank inputs.
 module tmb_power_sched_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;

@@ -1,4 +1,3 @@
-// Proof wrapper for the command path of tmb_ring_router: local delivery, forwarding and scan tails.
 module tmb_ring_path_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;

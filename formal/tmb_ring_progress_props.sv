@@ -1,4 +1,3 @@
-// Proof wrapper for the response channel of tmb_ring_router that bounds the time a passing word is held.
 module tmb_ring_progress_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_ring_router that keeps the credit books of both channels on both sides.
 module tmb_ring_router_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;

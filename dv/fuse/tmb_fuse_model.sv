@@ -1,4 +1,3 @@
-// Testbench model of the one-time programmable fuse macro: 64 words of 39 bits.
 module tmb_fuse_model #(
     parameter int PROGRAM_CLOCKS = 12  // fuse_clk rising edges with busy high per program
 ) (

@@ -1,4 +1,3 @@
-// Gate-level check that every control output is known after reset, from unknown state.
 `timescale 1ns / 1ps
 module tmb_gate_reset_tb;
   import tmb_pkg::*;

@@ -1,4 +1,3 @@
-// Testbench hook that inverts the repair chain's return to the root on the shifts the harness names.
 module tmb_chain_damage (
     input logic clk,
     input logic rst,

@@ -1,4 +1,3 @@
-// C++ harness top: tmb_top with its build constants passed to the harness at time zero.
 module tmb_harness_top
   import tmb_pkg::*;
   import tmb_build_pkg::*;

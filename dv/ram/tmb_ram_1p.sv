@@ -1,4 +1,3 @@
-// Single-port SRAM simulation model backed by a C++ fault model.
 module tmb_ram_1p
   import tmb_ram_dpi_pkg::*;
 #(

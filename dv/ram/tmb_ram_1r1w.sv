@@ -1,4 +1,3 @@
-// Two-port (one read, one write) SRAM simulation model backed by a C++ fault model.
 module tmb_ram_1r1w
   import tmb_ram_dpi_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// DPI calls from the RAM simulation models into the C++ SRAM models.
 package tmb_ram_dpi_pkg;
 
   localparam int DPI_BITS = 160;

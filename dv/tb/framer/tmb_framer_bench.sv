@@ -1,4 +1,3 @@
-// Testbench top with the two framers of the block, parallel port first, on flat ports.
 module tmb_framer_bench
   import tmb_pkg::*;
 (

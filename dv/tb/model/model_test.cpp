@@ -1,4 +1,3 @@
-// Self-checks of the reference model against hand-worked cases of the specification.
 #include <cstdio>
 #include <string>
 

@@ -1,5 +1,3 @@
-// Driver of the redundancy analysis bench: random fault maps, an exhaustive reference solver and
-// the repair-rate figure.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>

@@ -1,4 +1,3 @@
-// Bench top of the redundancy analysis: four intakes of the build's slot shapes and one search.
 module tb_ra
   import tmb_pkg::*;
   import tmb_build_pkg::*;

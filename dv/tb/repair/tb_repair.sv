@@ -1,4 +1,3 @@
-// Unit testbench of the repair and fuse controller against a bench-side chain, fuse macro and code.
 module tb_repair;
   import tmb_pkg::*;
   import tmb_build_pkg::*;

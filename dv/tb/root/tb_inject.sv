@@ -1,4 +1,3 @@
-// Testbench of the injection arbiter between two framer models, a root model and a ring model.
 module tb_inject;
   import tmb_pkg::*;
   import tmb_build_pkg::*;

@@ -1,4 +1,3 @@
-// Testbench of the root controller and power scheduler.
 `timescale 1ns / 1ps
 module tb_root;
   import tmb_pkg::*;

@@ -1,4 +1,3 @@
-// Testbench of a ring of routers with a root source, return sinks and node agents.
 module tb_router;
   import tmb_pkg::*;
   import tmb_build_pkg::*;

@@ -1,4 +1,3 @@
-// Testbench of one node's scan unit against bench-side chain models and a reference MISR.
 module tb_scan;
   import tmb_pkg::*;
   import tmb_build_pkg::*;

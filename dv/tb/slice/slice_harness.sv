@@ -1,4 +1,3 @@
-// One array slice with models of its power grant and fail capture, checked against the reference.
 module slice_harness
   import tmb_pkg::*;
   import slice_pkg::*;

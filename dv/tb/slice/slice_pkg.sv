@@ -1,4 +1,3 @@
-// Reference model, fault tables and random source of the array-slice testbench.
 package slice_pkg;
   import tmb_pkg::*;
 

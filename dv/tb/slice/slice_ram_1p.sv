@@ -1,4 +1,3 @@
-// Single-port RAM model of the testbench with stuck cells forced on the read data.
 module tmb_ram_1p
   import slice_pkg::*;
 #(

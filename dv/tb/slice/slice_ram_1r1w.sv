@@ -1,4 +1,3 @@
-// Two-port RAM model of the testbench with stuck cells forced on the read data.
 module tmb_ram_1r1w
   import slice_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// Array-slice testbench: every array shape of the builds and the corners of the parameter range.
 module tb;
 
   localparam int HARNESSES = 7;

@@ -1,4 +1,3 @@
-// Stress test of tmb_async_fifo under random clocks, stopped clocks, resets and flushes.
 `timescale 1ps / 1ps
 module tb_async_fifo;
 

@@ -1,4 +1,3 @@
-// Testbench of the TAP and its crossing, with a reference controller and PACKET scoreboards.
 `timescale 1ns / 1ps
 module tb_tap;
   import tmb_pkg::*;

@@ -1,4 +1,3 @@
-// Synchronizer model for the crossing stress test.
 module tmb_sync #(
     parameter int WIDTH = 1,
     parameter int STAGES = 2,

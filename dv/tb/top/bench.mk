@@ -1,4 +1,3 @@
-# Top-level tests: the C++ harness around tmb_top, built once per build
 TEST_TARGETS += test-top
 # The large build's data includes the long list, so its report needs both lists run (coverage-long)
 COVERAGE_DATA_large += $(COVERAGE_BUILD)/top/large/logs/*.dat $(COVERAGE_BUILD)/top/large/logs-long/*.dat
