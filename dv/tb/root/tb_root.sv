@@ -3,22 +3,33 @@ module tb_root;
   import tmb_pkg::*;
   import tmb_build_pkg::*;
   localparam int RW = ARRAYS / 4;
-  logic clk = 0, rst = 1;
+  logic clk = 0;
+  logic rst = 1;
   always #1 clk = ~clk;
   tmb_stream_if c ();
   tmb_stream_if r ();
-  logic busy, boot_done, boot_error;
+  logic busy;
+  logic boot_done;
+  logic boot_error;
   port_counters_t [1:0] port_counters;
   logic [1:0][15:0] stale_drops;
   logic [3:0] merge_entries;
   idle_config_t [1:0] idle_config;
-  logic [ARRAYS-1:0] request = '0, grant;
-  logic budget_write, budget_write_done, budget_write_accepted, rank_write;
-  logic [15:0] budget_write_value, budget, weight_used;
+  logic [ARRAYS-1:0] request = '0;
+  logic [ARRAYS-1:0] grant;
+  logic budget_write;
+  logic budget_write_done;
+  logic budget_write_accepted;
+  logic rank_write;
+  logic [15:0] budget_write_value;
+  logic [15:0] budget;
+  logic [15:0] weight_used;
   logic [$clog2(RW)-1:0] rank_write_index;
   word_t rank_write_data;
-  logic [ARRAYS-1:0] granted, waiting;
-  int errors = 0, checks = 0;
+  logic [ARRAYS-1:0] granted;
+  logic [ARRAYS-1:0] waiting;
+  int errors = 0;
+  int checks = 0;
 
   // Repair and fuse controller model: boot ends 16 clocks after reset, and each forwarded command
   // is answered a few clocks later with the status and words the bench chose
@@ -463,7 +474,9 @@ module tb_root;
         rem_hist.pop_back();
       end
       if (grant != 0 && cand_hist.size() >= 3) begin
-        int w, best, r;
+        int w;
+        int best;
+        int r;
         logic [ARRAYS-1:0] cands;
         w     = -1;
         best  = -1;
