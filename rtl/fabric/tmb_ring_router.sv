@@ -112,11 +112,16 @@ module tmb_ring_router
   // packet a word ahead, so a tail taken at once costs the forward copy nothing.
   localparam int TAIL_COUNT_BITS = 6;
 
+  // Word of the forwarded packet
+  localparam logic [1:0] WORD_ROUTE = 2'd0;
+  localparam logic [1:0] WORD_COMMAND = 2'd1;
+  localparam logic [1:0] WORD_PAYLOAD = 2'd2;
+
   /* verilator lint_off UNUSEDSIGNAL */
   route_t forward_route;
   command_t forward_command;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] forward_word;  // 0 route, 1 command, 2 payload
+  logic [1:0] forward_word;
   logic forward_local_q;
   logic forward_scan_q;
   logic forward_local;
@@ -130,7 +135,7 @@ module tmb_ring_router
   assign forward_command = command_t'(forward_flit.data);
   assign forward_local = forward_route.broadcast ? forward_route.node_mask[NODE_ID]
       : (forward_route.dest == NODE_ID_BITS'(NODE_ID));
-  assign forward_scan = (forward_word == 2'd1) ? (forward_command.opcode == OP_SCAN_DATA)
+  assign forward_scan = (forward_word == WORD_COMMAND) ? (forward_command.opcode == OP_SCAN_DATA)
       : forward_scan_q;
   assign forward_gated = forward_valid && forward_flit.last && !forward_flit.first
       && forward_local_q && forward_scan;
@@ -138,21 +143,21 @@ module tmb_ring_router
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      forward_word <= 2'd0;
+      forward_word <= WORD_ROUTE;
       forward_local_q <= 1'b0;
       forward_scan_q <= 1'b0;
       forward_tails <= '0;
     end else begin
       if (forward_take) begin
         if (forward_flit.last) begin
-          forward_word <= 2'd0;
-        end else if (forward_word != 2'd2) begin
+          forward_word <= WORD_ROUTE;
+        end else if (forward_word != WORD_PAYLOAD) begin
           forward_word <= forward_word + 1'b1;
         end
         if (forward_flit.first) begin
           forward_local_q <= forward_local;
         end
-        if (forward_word == 2'd1) begin
+        if (forward_word == WORD_COMMAND) begin
           forward_scan_q <= forward_scan;
         end
         if (forward_gated) begin

@@ -61,8 +61,8 @@ module tmb_node
   logic [SLOTS-1:0] ra_intake_busy;
   tmb_ra_pkg::ra_result_e [SLOTS-1:0] ra_result;
   repair_t [SLOTS-1:0] ra_repair;
-  logic [SLOTS-1:0][1:0] ra_rows_used;
-  logic [SLOTS-1:0][1:0] ra_cols_used;
+  logic [SLOTS-1:0][tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] ra_rows_used;
+  logic [SLOTS-1:0][tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] ra_cols_used;
   logic [SLOTS-1:0] ra_run;
   logic ra_busy;
 

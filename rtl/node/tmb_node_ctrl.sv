@@ -33,12 +33,12 @@ module tmb_node_ctrl
     input logic [SLOTS-1:0] last_issue,  // the last operation of the run issues
 
     // REDUNDANCY ANALYSIS
-    output logic                   [SLOTS-1:0]      ra_run,
-    input  logic                                    ra_busy,
-    input  tmb_ra_pkg::ra_result_e [SLOTS-1:0]      ra_result,
-    input  repair_t                [SLOTS-1:0]      ra_repair,
-    input  logic                   [SLOTS-1:0][1:0] ra_rows_used,
-    input  logic                   [SLOTS-1:0][1:0] ra_cols_used
+    output logic                   [SLOTS-1:0]                                      ra_run,
+    input  logic                                                                    ra_busy,
+    input  tmb_ra_pkg::ra_result_e [SLOTS-1:0]                                      ra_result,
+    input  repair_t                [SLOTS-1:0]                                      ra_repair,
+    input  logic                   [SLOTS-1:0][tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] ra_rows_used,
+    input  logic                   [SLOTS-1:0][tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] ra_cols_used
 );
 
   typedef enum logic [1:0] {

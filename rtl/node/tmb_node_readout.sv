@@ -44,11 +44,11 @@ module tmb_node_readout
     input logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_dropped,
 
     // SCAN AND REDUNDANCY ANALYSIS
-    input word_t                  [SCAN_REPORT_WORDS-1:0]      scan_report,
-    input tmb_ra_pkg::ra_result_e [            SLOTS-1:0]      ra_result,
-    input repair_t                [            SLOTS-1:0]      ra_repair,
-    input logic                   [            SLOTS-1:0][1:0] ra_rows_used,
-    input logic                   [            SLOTS-1:0][1:0] ra_cols_used,
+    input word_t [SCAN_REPORT_WORDS-1:0] scan_report,
+    input tmb_ra_pkg::ra_result_e [SLOTS-1:0] ra_result,
+    input repair_t [SLOTS-1:0] ra_repair,
+    input logic [SLOTS-1:0][tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] ra_rows_used,
+    input logic [SLOTS-1:0][tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] ra_cols_used,
 
     // PAYLOAD WORD
     input  logic  [RSP_INDEX_BITS-1:0] payload_index,

@@ -5,6 +5,8 @@ package tmb_ra_pkg;
   localparam int RA_ENTRIES = 8;
   localparam int RA_ENTRY_BITS = 3;
   localparam int RA_SPARES = 2;  // spare rows, and spare columns
+  localparam int RA_SPARE_COUNT_BITS = $clog2(RA_SPARES + 1);
+  localparam int RA_STEP_BITS = $clog2(2 * RA_SPARES + 1);
 
   // READ_RA result codes
   typedef enum logic [1:0] {

@@ -13,15 +13,16 @@ module tmb_ra_search
     input  logic        [SLOTS-1:0] run,          // RUN_RA on these arrays
     output logic                    busy,
 
-    output ra_result_e [SLOTS-1:0]      result,
-    output repair_t    [SLOTS-1:0]      repair,
-    output logic       [SLOTS-1:0][1:0] rows_used,
-    output logic       [SLOTS-1:0][1:0] cols_used
+    output ra_result_e [SLOTS-1:0]                          result,
+    output repair_t    [SLOTS-1:0]                          repair,
+    output logic       [SLOTS-1:0][RA_SPARE_COUNT_BITS-1:0] rows_used,
+    output logic       [SLOTS-1:0][RA_SPARE_COUNT_BITS-1:0] cols_used
 );
 
   localparam int ORDERS = 6;
   localparam int ORDER_BITS = $clog2(ORDERS);
   localparam int MAPPINGS = 4;  // spare row swap times spare column swap
+  localparam int MAPPING_BITS = $clog2(MAPPINGS);
 
   // Spare type of each allocation step, bit i set for a column: RRCC, RCRC, RCCR, CRRC, CRCR, CCRR
   localparam logic [ORDERS-1:0][3:0] ORDER_TYPES = {
@@ -45,27 +46,27 @@ module tmb_ra_search
   } search_state_e;
 
   typedef struct packed {
-    logic                    dead;
-    logic [2:0]              step;       // allocations made by the order
-    logic [1:0]              row_count;
-    logic [1:0]              col_count;
-    ra_row_t [RA_SPARES-1:0] rows;
-    ra_col_t [RA_SPARES-1:0] cols;
+    logic                           dead;
+    logic [RA_STEP_BITS-1:0]        step;       // allocations made by the order
+    logic [RA_SPARE_COUNT_BITS-1:0] row_count;
+    logic [RA_SPARE_COUNT_BITS-1:0] col_count;
+    ra_row_t [RA_SPARES-1:0]        rows;
+    ra_col_t [RA_SPARES-1:0]        cols;
   } walker_t;
 
   typedef struct packed {
-    logic                    ok;
-    logic                    col_swap;
-    logic [1:0]              col_count;
-    ra_row_t [RA_SPARES-1:0] rows;
-    ra_col_t [RA_SPARES-1:0] cols;
+    logic                           ok;
+    logic                           col_swap;
+    logic [RA_SPARE_COUNT_BITS-1:0] col_count;
+    ra_row_t [RA_SPARES-1:0]        rows;
+    ra_col_t [RA_SPARES-1:0]        cols;
   } candidate_t;
 
   search_state_e state;
   logic [SLOTS-1:0] pending;
   logic [SLOT_BITS-1:0] slot;
   logic [RA_ENTRY_BITS-1:0] entry;
-  logic [1:0] mapping;
+  logic [MAPPING_BITS-1:0] mapping;
   logic [ORDER_BITS-1:0] order;
   // verilator lint_off UNUSEDSIGNAL
   // Must lines and the overflow flag are read from the intake when the walk is loaded
@@ -105,8 +106,10 @@ module tmb_ra_search
       walker_start[w].rows[1] = loaded.must_rows[1];
       walker_start[w].cols[0] = loaded.must_cols[0];
       walker_start[w].cols[1] = loaded.must_cols[1];
-      walker_start[w].row_count = 2'(loaded.must_rows[0].valid) + 2'(loaded.must_rows[1].valid);
-      walker_start[w].col_count = 2'(loaded.must_cols[0].valid) + 2'(loaded.must_cols[1].valid);
+      walker_start[w].row_count = RA_SPARE_COUNT_BITS'(loaded.must_rows[0].valid) +
+          RA_SPARE_COUNT_BITS'(loaded.must_rows[1].valid);
+      walker_start[w].col_count = RA_SPARE_COUNT_BITS'(loaded.must_cols[0].valid) +
+          RA_SPARE_COUNT_BITS'(loaded.must_cols[1].valid);
     end
 
     assign covered = (walker[w].rows[0].valid && walker[w].rows[0].row == entry_cell.row) ||
@@ -119,16 +122,16 @@ module tmb_ra_search
       walker_step[w] = walker[w];
       if (entry_cell.valid && !covered && !walker[w].dead) begin
         walker_step[w].step = walker[w].step + 1'b1;
-        if (walker[w].step == 3'd4) begin
+        if (walker[w].step == RA_STEP_BITS'(2 * RA_SPARES)) begin
           walker_step[w].dead = 1'b1;
         end else if (take_col) begin
-          if (walker[w].col_count == 2'd2) walker_step[w].dead = 1'b1;
+          if (walker[w].col_count == RA_SPARE_COUNT_BITS'(RA_SPARES)) walker_step[w].dead = 1'b1;
           else begin
             walker_step[w].cols[walker[w].col_count[0]] = '{valid: 1'b1, col: entry_cell.col};
             walker_step[w].col_count = walker[w].col_count + 1'b1;
           end
         end else begin
-          if (walker[w].row_count == 2'd2) walker_step[w].dead = 1'b1;
+          if (walker[w].row_count == RA_SPARE_COUNT_BITS'(RA_SPARES)) walker_step[w].dead = 1'b1;
           else begin
             walker_step[w].rows[walker[w].row_count[0]] = '{valid: 1'b1, row: entry_cell.row};
             walker_step[w].row_count = walker[w].row_count + 1'b1;
@@ -161,7 +164,7 @@ module tmb_ra_search
       if (dead) placed.ok = 1'b0;
       for (int i = 0; i < RA_SPARES; i++) begin
         if (failing[i].valid && !col_in(placed.cols, failing[i].col)) begin
-          if (placed.col_count == 2'd2) placed.ok = 1'b0;
+          if (placed.col_count == RA_SPARE_COUNT_BITS'(RA_SPARES)) placed.ok = 1'b0;
           else begin
             placed.cols[placed.col_count[0]] = '{valid: 1'b1, col: failing[i].col};
             placed.col_count = placed.col_count + 1'b1;
@@ -357,7 +360,7 @@ module tmb_ra_search
         // The next order moves to the front after its four mappings
         SEARCH_ISSUE: begin
           mapping <= mapping + 1'b1;
-          if (mapping == 2'(MAPPINGS - 1)) begin
+          if (mapping == MAPPING_BITS'(MAPPINGS - 1)) begin
             walker <= {walker_t'('0), walker[ORDERS-1:1]};
             order  <= order + 1'b1;
             if (order == ORDER_BITS'(ORDERS - 1)) state <= SEARCH_DRAIN;
@@ -404,8 +407,10 @@ module tmb_ra_search
               row1: '{valid: best_rows[1].valid, row: best_rows[1].row},
               row0: '{valid: best_rows[0].valid, row: best_rows[0].row}
           };
-          rows_used[s] <= 2'(best_rows[0].valid) + 2'(best_rows[1].valid);
-          cols_used[s] <= 2'(best_cols[0].valid) + 2'(best_cols[1].valid);
+          rows_used[s] <= RA_SPARE_COUNT_BITS'(best_rows[0].valid) +
+              RA_SPARE_COUNT_BITS'(best_rows[1].valid);
+          cols_used[s] <= RA_SPARE_COUNT_BITS'(best_cols[0].valid) +
+              RA_SPARE_COUNT_BITS'(best_cols[1].valid);
         end
       end
     end

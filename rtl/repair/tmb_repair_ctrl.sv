@@ -42,7 +42,31 @@ module tmb_repair_ctrl
     input  logic fuse_busy
 );
 
+  localparam int SIGNATURE_INDEX_BITS = $clog2(SIGNATURE_WORDS);
+  localparam int ENTRY_COUNT_BITS = SIGNATURE_INDEX_BITS;
   localparam logic [7:0] SIGNATURE_MARK = 8'hA5;
+
+  // SIGNATURE WORDS
+  // Word 0 is the header, and each repaired array takes a rows word and a columns word after it
+  typedef struct packed {
+    logic [7:0]  mark;
+    logic [15:0] reserved;
+    logic [7:0]  entries;
+  } signature_header_t;
+
+  typedef struct packed {
+    logic [5:0] array;
+    spare_row_t row1;
+    spare_row_t row0;
+  } signature_rows_t;
+
+  localparam logic [SIGNATURE_INDEX_BITS-1:0] ENTRY_ROWS_WORD = 1;
+  localparam logic [SIGNATURE_INDEX_BITS-1:0] ENTRY_COLUMNS_WORD = 2;
+
+  function automatic logic [SIGNATURE_INDEX_BITS-1:0] entry_base(
+      logic [ENTRY_COUNT_BITS-1:0] entry);
+    return SIGNATURE_INDEX_BITS'({entry, 1'b0});
+  endfunction
 
   typedef enum logic [4:0] {
     REPAIR_BOOT,
@@ -144,7 +168,7 @@ module tmb_repair_ctrl
   logic decode_uncorrectable;
 
   tmb_secded_encode encode (
-      .data(signature[word_index[4:0]]),
+      .data(signature[word_index[SIGNATURE_INDEX_BITS-1:0]]),
       .code(encoded_word)
   );
 
@@ -163,16 +187,16 @@ module tmb_repair_ctrl
   logic [WORD_INDEX_BITS-1:0] signature_length;
   logic [WORD_INDEX_BITS-1:0] header_length;
   logic header_valid;
-  logic [4:0] entry_count;
-  logic [4:0] entry_index;
+  logic [ENTRY_COUNT_BITS-1:0] entry_count;
+  logic [ENTRY_COUNT_BITS-1:0] entry_index;
   logic entry_fetched;
   logic [INDEX_BITS:0] array_index;
   logic entry_overflow;
   logic [7:0] corrected_bits;
   logic [7:0] copy_b_words;
   logic [STATUS_BITS-1:0] failure;
-  word_t entry_word;
-  word_t entry_columns;
+  signature_rows_t entry_word;
+  repair_cols_word_t entry_columns;
   logic entry_repaired;
   logic store_word;
 
@@ -181,15 +205,19 @@ module tmb_repair_ctrl
       ((state == REPAIR_WAIT_A) || (state == REPAIR_WAIT_B));
 
   // Header of the word just stored, checked in the following clock
+  signature_header_t stored_header;
+
+  assign stored_header = signature_header_t'(signature[0]);
+
   always_comb begin
     header_valid  = 1'b0;
     header_length = WORD_INDEX_BITS'(1);
     if (signature[0] == '0) begin
       header_valid = 1'b1;
-    end else if (signature[0][31:24] == SIGNATURE_MARK && signature[0][23:8] == '0 &&
-                 signature[0][7:0] <= 8'(MAX_ENTRIES)) begin
+    end else if (stored_header.mark == SIGNATURE_MARK && stored_header.reserved == '0 &&
+                 stored_header.entries <= 8'(MAX_ENTRIES)) begin
       header_valid  = 1'b1;
-      header_length = WORD_INDEX_BITS'(1) + {signature[0][4:0], 1'b0};
+      header_length = WORD_INDEX_BITS'(1) + {stored_header.entries[ENTRY_COUNT_BITS-1:0], 1'b0};
     end
   end
 
@@ -197,13 +225,13 @@ module tmb_repair_ctrl
   always_comb begin
     fuse_request = 1'b0;
     fuse_program = 1'b0;
-    fuse_address = {copy_b, word_index[4:0]};
+    fuse_address = {copy_b, word_index[SIGNATURE_INDEX_BITS-1:0]};
     fuse_write_code = encoded_word;
     unique case (state)
       REPAIR_READ_A, REPAIR_VERIFY: fuse_request = fuse_idle;
       REPAIR_READ_B: begin
         fuse_request = fuse_idle;
-        fuse_address = {1'b1, word_index[4:0]};
+        fuse_address = {1'b1, word_index[SIGNATURE_INDEX_BITS-1:0]};
       end
       REPAIR_PROGRAM: begin
         fuse_request = fuse_idle;
@@ -225,20 +253,37 @@ module tmb_repair_ctrl
   // The entry's two words are registered a clock before their write, which keeps the signature
   // mux off the image's write decode
   always_ff @(posedge clk) begin
-    entry_word <= signature[{entry_index[3:0], 1'b0}+5'd1];
-    entry_columns <= signature[{entry_index[3:0], 1'b0}+5'd2];
+    entry_word <= signature[entry_base(entry_index)+ENTRY_ROWS_WORD];
+    entry_columns <= signature[entry_base(entry_index)+ENTRY_COLUMNS_WORD];
   end
 
   assign image_write = (state == REPAIR_EXPAND) && entry_fetched && (entry_index < entry_count) &&
-      ({1'b0, entry_word[31:26]} < 7'(ARRAYS)) && (entry_columns[31:18] == '0);
-  assign image_write_index = INDEX_BITS'(entry_word[31:26]);
+      ({1'b0, entry_word.array} < 7'(ARRAYS)) && (entry_columns.reserved == '0);
+  assign image_write_index = INDEX_BITS'(entry_word.array);
   assign image_write_value = '{
-          col1: entry_columns[17:9],
-          col0: entry_columns[8:0],
-          row1: entry_word[25:13],
-          row0: entry_word[12:0]
+          col1: entry_columns.col1,
+          col0: entry_columns.col0,
+          row1: entry_word.row1,
+          row0: entry_word.row0
       };
   assign image_read_index = array_index[INDEX_BITS-1:0];
+
+  // Signature words written by the compression
+  signature_rows_t   compressed_rows;
+  repair_cols_word_t compressed_cols;
+  signature_header_t compressed_header;
+
+  assign compressed_rows = '{
+          array: 6'(array_index[INDEX_BITS-1:0]),
+          row1: image_read_value.row1,
+          row0: image_read_value.row0
+      };
+  assign compressed_cols = '{
+          reserved: '0,
+          col1: image_read_value.col1,
+          col0: image_read_value.col0
+      };
+  assign compressed_header = '{mark: SIGNATURE_MARK, reserved: '0, entries: 8'(entry_count)};
   assign entry_repaired = image_read_value.col1.valid || image_read_value.col0.valid ||
       image_read_value.row1.valid || image_read_value.row0.valid;
 
@@ -268,7 +313,7 @@ module tmb_repair_ctrl
       response <= 1'b0;
 
       if (store_word) begin
-        signature[word_index[4:0]] <= decoded_word;
+        signature[word_index[SIGNATURE_INDEX_BITS-1:0]] <= decoded_word;
       end
 
       unique case (state)
@@ -309,7 +354,7 @@ module tmb_repair_ctrl
         REPAIR_STORE: begin
           if (word_index == '0) begin
             signature_length <= header_length;
-            entry_count <= 5'((header_length - 1'b1) >> 1);
+            entry_count <= ENTRY_COUNT_BITS'((header_length - 1'b1) >> 1);
           end
           if (word_index == '0 && !header_valid) begin
             failure <= ST_FUSE_ERROR;
@@ -394,15 +439,11 @@ module tmb_repair_ctrl
         // COMPRESSION
         REPAIR_COMPRESS: begin
           if (entry_repaired) begin
-            if (entry_count == 5'(MAX_ENTRIES)) begin
+            if (entry_count == ENTRY_COUNT_BITS'(MAX_ENTRIES)) begin
               entry_overflow <= 1'b1;
             end else begin
-              signature[{entry_count[3:0], 1'b0}+5'd1] <= {
-                6'(array_index[INDEX_BITS-1:0]), image_read_value.row1, image_read_value.row0
-              };
-              signature[{entry_count[3:0], 1'b0}+5'd2] <= {
-                14'd0, image_read_value.col1, image_read_value.col0
-              };
+              signature[entry_base(entry_count)+ENTRY_ROWS_WORD] <= compressed_rows;
+              signature[entry_base(entry_count)+ENTRY_COLUMNS_WORD] <= compressed_cols;
               entry_count <= entry_count + 1'b1;
             end
           end
@@ -412,7 +453,7 @@ module tmb_repair_ctrl
           end
         end
         REPAIR_HEADER: begin
-          signature[0] <= {SIGNATURE_MARK, 19'd0, entry_count};
+          signature[0] <= compressed_header;
           signature_length <= WORD_INDEX_BITS'(1) + {entry_count, 1'b0};
           if (entry_overflow) begin
             failure <= ST_FUSE_ERROR;

@@ -4,15 +4,15 @@ module tmb_ra_search_checker
   import tmb_build_pkg::*;
   import tmb_ra_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst,
-    input logic       [SLOTS-1:0]      run,
-    input logic       [SLOTS-1:0]      clear,
-    input logic                        busy,
-    input ra_result_e [SLOTS-1:0]      result,
-    input repair_t    [SLOTS-1:0]      repair,
-    input logic       [SLOTS-1:0][1:0] rows_used,
-    input logic       [SLOTS-1:0][1:0] cols_used
+    input logic                                            clk,
+    input logic                                            rst,
+    input logic       [SLOTS-1:0]                          run,
+    input logic       [SLOTS-1:0]                          clear,
+    input logic                                            busy,
+    input ra_result_e [SLOTS-1:0]                          result,
+    input repair_t    [SLOTS-1:0]                          repair,
+    input logic       [SLOTS-1:0][RA_SPARE_COUNT_BITS-1:0] rows_used,
+    input logic       [SLOTS-1:0][RA_SPARE_COUNT_BITS-1:0] cols_used
 );
 
   // Each array takes the walk over the table, one clock per candidate, the candidate pipeline and
