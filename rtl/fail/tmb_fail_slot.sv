@@ -143,22 +143,22 @@ module tmb_fail_slot
 
   // SLOT RESERVATIONS
   // Every reservation resolves at its compare, so free_slots is exact one cycle after issue.
-  logic [3:0] reserved;
-  logic [3:0] reserved_next;
+  logic [COUNT_BITS-1:0] reserved;
+  logic [COUNT_BITS-1:0] reserved_next;
   logic [1:0] resolved;
   logic [COUNT_BITS-1:0] count_next;
 
   assign resolved = (diagnosis && cmp.valid) ? (cmp.spare_valid ? 2'd2 : 2'd1) : 2'd0;
-  assign reserved_next = reserved + 4'(feedback.reserve) - 4'(resolved);
+  assign reserved_next = reserved + COUNT_BITS'(feedback.reserve) - COUNT_BITS'(resolved);
   assign count_next = count + COUNT_BITS'(accepted) - popped;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       reserved <= '0;
-      feedback.free_slots <= 4'(FAIL_FIFO_DEPTH);
+      feedback.free_slots <= COUNT_BITS'(FAIL_FIFO_DEPTH);
     end else begin
       reserved <= reserved_next;
-      feedback.free_slots <= 4'(FAIL_FIFO_DEPTH) - 4'(count_next) - reserved_next;
+      feedback.free_slots <= COUNT_BITS'(FAIL_FIFO_DEPTH) - count_next - reserved_next;
     end
   end
 

@@ -18,10 +18,10 @@ module tmb_fail_capture_checker
     input logic [           1:0] lost_late,
     input logic [COUNT_BITS-1:0] popped,
     input logic [COUNT_BITS-1:0] count,
-    input logic [           3:0] reserved,
+    input logic [COUNT_BITS-1:0] reserved,
     input logic [           1:0] reserve,
     input logic [           1:0] resolved,
-    input logic [           3:0] free_slots,
+    input logic [COUNT_BITS-1:0] free_slots,
     input logic                  halt,
     input logic [  KEY_BITS-1:0] main_key,
     input logic [  KEY_BITS-1:0] spare_key,
@@ -167,7 +167,7 @@ module tmb_fail_capture_checker
   else $error("fail capture: record dropped in diagnosis mode");
 
   assert property (@(posedge clk) disable iff (rst || clear)
-      diagnosis && (reserve != 2'd0) |-> 4'(reserve) <= free_slots)
+      diagnosis && (reserve != 2'd0) |-> COUNT_BITS'(reserve) <= free_slots)
   else $error("fail capture: read issued in diagnosis mode without a free slot");
 endmodule
 
