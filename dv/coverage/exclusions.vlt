@@ -6,7 +6,7 @@
 // The search state is reset to SEARCH_IDLE and only named states are ever assigned, so encodings 5
 // to 7 never occur and the default arm cannot be reached.
 // line: default: state <= SEARCH_IDLE;
-coverage_off -file "*rtl/ra/tmb_ra_search.sv" -lines 375
+coverage_off -file "*rtl/ra/tmb_ra_search.sv" -lines 378
 
 // The array state is reset to ARRAY_IDLE and only named states are ever assigned, so encodings 6
 // and 7 never occur and the default arm cannot be reached.
@@ -17,7 +17,7 @@ coverage_off -file "*rtl/array/tmb_march_seq.sv" -lines 401
 // (CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT, FUSE_READ), and each has its
 // own arm here, so the unsupported-opcode arm cannot be reached in the design.
 // line: default: begin
-coverage_off -file "*rtl/repair/tmb_repair_ctrl.sv" -lines 373-376
+coverage_off -file "*rtl/repair/tmb_repair_ctrl.sv" -lines 418-421
 
 // The command state machine names all four encodings of its two bits, so the default arm cannot
 // be reached.
