@@ -242,9 +242,22 @@ Weaknesses found by reading or by probes
 - Ranks from SET_RANKS are written word by word as the payload reaches the root, so a grant made
   while the payload arrives can follow a mix of old and new ranks. Only the order of grants is
   affected, never the budget.
-- The house-style pass left some bare numbers and one-line groups: the modports of seven interfaces
-  stand on one line each because the formatter joins them, the scan unit and the fuse port compare
-  their clock phase with literals 0 to 3, ``element_count`` and the fail control interface's record,
-  word and count fields have widths without a package name, the node controller counts its header
-  words and selects some fields with literals, and the root and injection testbenches are not in the
-  formatter's layout.
+- The house-style pass left some bare numbers, one-line groups and long files. The modports of
+  seven interfaces (``tmb_chain_if``, ``tmb_fail_fb_if``, ``tmb_ring_if``, ``tmb_sideband_if``,
+  ``tmb_stream_if``, ``tmb_word_if`` and ``tmb_wrap_ctrl_if``) stand on one line each. The formatter
+  joins the ports of a modport that fits on one line and has no option to keep them apart. Only an
+  end-of-line comment on a port or a region with formatting turned off would keep them apart, and
+  the team uses neither.
+- Widths and word positions without a name remain in the redundancy intake's spare and cell counts,
+  the merge unit's word selects, the node's READ_STATUS and READ_RA words (``tmb_node_readout``) and
+  response word counter (``tmb_node_response``), the vector breakpoint fields and length checks of
+  ``tmb_node_decode``, the fail slot's column and vector counts, the reservation word counts of
+  ``tmb_reserve_if``, the repair controller's correction counters and the top level's merge, repair
+  address and TAP counter signals. The slice, router and TAP testbenches and the framer, analysis,
+  harness and model bridge drivers are longer than 600 lines each and are not split. About half of
+  the RTL comments are sentences rather than bare labels.
+- Every design module that the house-style pass changed, and the whole node, was proved equal to
+  the RTL before the pass with Yosys's equivalence commands in the small build, and six of them in
+  the large build too. That was a one-off check, not a make target. The unit benches and the small
+  build's CI list pass on the new RTL. Synthesis, layout, the netlist proof and the gate-level runs
+  were not repeated after the pass, so their figures are from the RTL before it.
