@@ -1,10 +1,10 @@
-// Proof build: 2 lane partitions, 8 arrays, with the small build's slot descriptors.
 package tmb_build_pkg;
 
   // NODES AND ARRAYS
   localparam int NODES = 2;
   localparam int NODE_BITS = 1;
   localparam int SLOTS = 4;
+  localparam int SLOT_COUNT_BITS = $clog2(SLOTS + 1);
   localparam int ARRAYS = NODES * SLOTS;
   localparam int ARRAY_BITS = 3;
 

@@ -1,4 +1,3 @@
-// Proof wrapper for tmb_power_sched with free request, budget and rank inputs.
 module tmb_power_sched_props
   import tmb_pkg::*;
   import tmb_build_pkg::*;
@@ -185,7 +184,7 @@ module tmb_power_sched_props
   // While an array releases, every clock applies one release at or below its index, and only the
   // arrays below it that hold can add such a release later. Once it has no release pending it is
   // granted in the next phase 1 clock, because its slot fit holds from the clock it started.
-  int blockers[ARRAYS];
+  int blockers [ARRAYS];
   int remaining[ARRAYS];
 
   always_comb begin

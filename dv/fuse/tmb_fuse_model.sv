@@ -1,4 +1,3 @@
-// Testbench model of the one-time programmable fuse macro: 64 words of 39 bits.
 module tmb_fuse_model #(
     parameter int PROGRAM_CLOCKS = 12  // fuse_clk rising edges with busy high per program
 ) (
@@ -91,7 +90,7 @@ module tmb_fuse_model #(
       end
     end else if (!fuse_select) begin
       cut_open <= 1'b0;
-      edge_count   <= 0;
+      edge_count <= 0;
       fuse_data_in <= 1'b0;
     end else begin
       cut_open   <= 1'b0;

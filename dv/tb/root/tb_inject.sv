@@ -1,4 +1,3 @@
-// Testbench of the injection arbiter between two framer models, a root model and a ring model.
 module tb_inject;
   import tmb_pkg::*;
   import tmb_build_pkg::*;
@@ -317,7 +316,7 @@ module tb_inject;
             if (root_capture && root_busy) overlapped++;
             if (dut.park_valid) behind_park++;
             if (head_epoch != epoch_t'(scan_tags[0])) begin
-              fail($sformatf("scan packet tagged %0d after %0d captures", head_epoch, scan_tags[0]));
+              fail($sformatf("scan packet tag %0d after %0d captures", head_epoch, scan_tags[0]));
             end
             void'(scan_tags.pop_front());
           end else begin

@@ -1,25 +1,35 @@
-// Testbench of the root controller and power scheduler.
 `timescale 1ns / 1ps
 module tb_root;
   import tmb_pkg::*;
   import tmb_build_pkg::*;
   localparam int RW = ARRAYS / 4;
-  logic clk = 0, rst = 1;
+  logic clk = 0;
+  logic rst = 1;
   always #1 clk = ~clk;
   tmb_stream_if c ();
   tmb_stream_if r ();
-  logic busy, boot_done, boot_error;
+  logic busy;
+  logic boot_done;
+  logic boot_error;
   port_counters_t [1:0] port_counters;
   logic [1:0][15:0] stale_drops;
   logic [3:0] merge_entries;
   idle_config_t [1:0] idle_config;
-  logic [ARRAYS-1:0] request = '0, grant;
-  logic budget_write, budget_write_done, budget_write_accepted, rank_write;
-  logic [15:0] budget_write_value, budget, weight_used;
+  logic [ARRAYS-1:0] request = '0;
+  logic [ARRAYS-1:0] grant;
+  logic budget_write;
+  logic budget_write_done;
+  logic budget_write_accepted;
+  logic rank_write;
+  logic [15:0] budget_write_value;
+  logic [15:0] budget;
+  logic [15:0] weight_used;
   logic [$clog2(RW)-1:0] rank_write_index;
   word_t rank_write_data;
-  logic [ARRAYS-1:0] granted, waiting;
-  int errors = 0, checks = 0;
+  logic [ARRAYS-1:0] granted;
+  logic [ARRAYS-1:0] waiting;
+  int errors = 0;
+  int checks = 0;
 
   // Repair and fuse controller model: boot ends 16 clocks after reset, and each forwarded command
   // is answered a few clocks later with the status and words the bench chose
@@ -69,8 +79,8 @@ module tb_root;
   tmb_root_ctrl u (
       .clk,
       .rst,
-      .command (c),
-      .response(r),
+      .command       (c),
+      .response      (r),
       .busy,
       .boot_done,
       .boot_error,
@@ -82,9 +92,9 @@ module tb_root;
       .repair_response,
       .repair_status,
       .repair_data,
-      .scan_quiet     (scan_quiet),
-      .scan_idle      (scan_idle),
-      .capture_strobe (capture_strobe),
+      .scan_quiet    (scan_quiet),
+      .scan_idle     (scan_idle),
+      .capture_strobe(capture_strobe),
       .port_counters,
       .stale_drops,
       .merge_entries,
@@ -297,9 +307,11 @@ module tb_root;
     // A waiting array holds no weight, so the budget in force is accepted again
     request[1] = 1;
     repeat (10) @(posedge clk);
-    check(waiting[1] && !granted[1] && weight_used == wt(0) + wt(5), "array 1 waits outside the weight in use");
+    check(waiting[1] && !granted[1] && weight_used == wt(0) + wt(5),
+          "array 1 waits outside the weight in use");
     send(OP_SET_BUDGET, {32'(wt(0) + wt(5))});
-    check(status_of() == ST_OK && budget == wt(0) + wt(5), "budget in force accepted with an array waiting");
+    check(status_of() == ST_OK && budget == wt(0) + wt(5),
+          "budget in force accepted with an array waiting");
     request = '0;
     repeat (10) @(posedge clk);
     check(weight_used == 0 && granted == 0, "released");
@@ -317,7 +329,7 @@ module tb_root;
         send(OP_SET_BUDGET, {32'(wt(0) + wt(1) - 1)});
       join
       repeat (10) @(posedge clk);
-      check(weight_used <= budget, $sformatf("budget write meeting a request at offset %0d", offset));
+      check(weight_used <= budget, $sformatf("budget write meets a request at offset %0d", offset));
       request = '0;
       repeat (10) @(posedge clk);
     end
@@ -379,8 +391,7 @@ module tb_root;
         end
       join
       check(strobes == 1 && strobe_at > ready_at + 4 && strobe_at < ready_at + 12, $sformatf(
-            "capture strobes %0d, at clock %0d, flags settled from clock %0d", strobes, strobe_at,
-            ready_at));
+            "capture strobes %0d, at clock %0d, flags at %0d", strobes, strobe_at, ready_at));
       check(response_at > strobe_at, $sformatf(
             "capture answered at clock %0d, strobe at %0d", response_at, strobe_at));
       check(status_of() == ST_OK && rsp.size() == 2, "waiting scan capture answered");
@@ -463,7 +474,9 @@ module tb_root;
         rem_hist.pop_back();
       end
       if (grant != 0 && cand_hist.size() >= 3) begin
-        int w, best, r;
+        int w;
+        int best;
+        int r;
         logic [ARRAYS-1:0] cands;
         w     = -1;
         best  = -1;
