@@ -18,8 +18,9 @@ case_limit=${MUTANT_CASE_LIMIT:-900}
 framer_episodes=${MUTANT_FRAMER_EPISODES:-5000}
 
 # COMPILER CACHE
-# Every copy sits at the same depth under the base folder, so ccache finds the objects of the
-# unmutated build for every file that a row's line leaves alone.
+# A copy builds its bench with coverage in its own build folder, at the same depth below its sources
+# as the test stage's build, so ccache finds the test stage's objects for every file that a row's
+# line leaves alone.
 if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$top_build/ccache}
@@ -54,6 +55,8 @@ valid_test() {
 # is a FAIL or ERROR line of the bench or harness, or a failed assertion of a checker. The cycle
 # watchdogs report through these lines, and a wall-clock limit is never a kill. A pass needs exit 0
 # and a PASS line or a closing count with no failure.
+# The binaries are coverage builds. Their data is written beside the test's log, because a file
+# left among the test stage's data would be read by the coverage report.
 run_case() {
   local source=$1 binaries=$2 test=$3 log=$4
   local bench variant name seed command status
@@ -68,8 +71,10 @@ run_case() {
         --openocd-dir "$source/dv/openocd" --log-dir "$log.d")
       ;;
     framer) command=("$program" --seed "$seed" --episodes "$framer_episodes" "$name") ;;
-    ra) command=("$program" "+maps=$name" +verilator+rand+reset+2 +verilator+seed+"$seed") ;;
-    *) command=("$program" +test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed") ;;
+    ra) command=("$program" "+maps=$name" +verilator+rand+reset+2 +verilator+seed+"$seed"
+      "+verilator+coverage+file+$log.dat") ;;
+    *) command=("$program" +test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+      "+verilator+coverage+file+$log.dat") ;;
   esac
   (cd "$source" && exec timeout -k 10 "$((case_limit + 60))" "${command[@]}") >"$log" 2>&1
   status=$?
@@ -171,15 +176,16 @@ run_one() {
 
   local bench variant name seed
   IFS=: read -r bench variant name seed <<<"$test"
-  if ! make -C "$work/src" --no-print-directory COVERAGE= BUILD="$work/build" \
-    "$work/build/$(binary "$bench" "$variant")" >"$work/build.log" 2>&1; then
+  local binaries=$work/src/build/coverage
+  if ! make -C "$work/src" --no-print-directory COVERAGE=1 BUILD="$work/src/build" \
+    "$binaries/$(binary "$bench" "$variant")" >"$work/build.log" 2>&1; then
     echo "broken $id: does not build ($file:$line), see $work/build.log" >"$work/result"
     return
   fi
-  case $(run_case "$work/src" "$work/build" "$test" "$work/test.log") in
+  case $(run_case "$work/src" "$binaries" "$test" "$work/test.log") in
     killed)
       echo "killed $id: by $test ($(check_line "$work/test.log"))" >"$work/result"
-      rm -rf "$work/build"
+      rm -rf "$work/src/build"
       ;;
     pass) uncaught "$work" "$id" "survived $id: $file:$line ($test)" ;;
     hang) echo "undecided $id: a wall-clock limit ended $test, which is no kill ($file:$line)" >"$work/result" ;;
@@ -243,10 +249,13 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
 done <"$table"
 
 # UNMUTATED RUNS
-# Each bench that a row names is built once from the unmutated sources, and each named test runs
-# once on it. A row whose test does not pass here is never counted killed.
+# Each named test runs once on the test stage's own coverage build of its bench, and make builds only
+# what that stage left missing or out of date. A row whose test does not pass here is never counted
+# killed.
 reference=$build/unmutated
-copy_sources "$reference/src"
+binaries=$top_build/coverage
+rm -rf "$reference"
+mkdir -p "$reference"
 tests=()
 targets=()
 for row in "${rows[@]}"; do
@@ -256,11 +265,11 @@ for row in "${rows[@]}"; do
   [[ " ${tests[*]} " == *" $test "* ]] && continue
   tests+=("$test")
   IFS=: read -r bench variant name seed <<<"$test"
-  target=$reference/build/$(binary "$bench" "$variant")
+  target=$binaries/$(binary "$bench" "$variant")
   [[ " ${targets[*]} " == *" $target "* ]] || targets+=("$target")
 done
 if [ ${#targets[@]} -gt 0 ]; then
-  if ! make -C "$reference/src" --no-print-directory -k -j "$jobs" COVERAGE= BUILD="$reference/build" \
+  if ! make --no-print-directory -k -j "$jobs" COVERAGE=1 BUILD="$top_build" \
     "${targets[@]}" >"$reference/build.log" 2>&1; then
     echo "unmutated build failed, see $reference/build.log"
     tail -n 20 "$reference/build.log"
@@ -270,8 +279,8 @@ for test in "${tests[@]}"; do
   while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
   (
     IFS=: read -r bench variant name seed <<<"$test"
-    if [ -x "$reference/build/$(binary "$bench" "$variant")" ]; then
-      run_case "$reference/src" "$reference/build" "$test" "$reference/$test.log" >"$reference/$test.outcome"
+    if [ -x "$binaries/$(binary "$bench" "$variant")" ]; then
+      run_case "$PWD" "$binaries" "$test" "$reference/$test.log" >"$reference/$test.outcome"
     else
       echo "not built" >"$reference/$test.outcome"
     fi
