@@ -62,8 +62,10 @@ Targets
   stage, and about half of a top-level test's time goes to two functions of the simulator's runtime
   that every assertion evaluation calls (the assertion control checks). Link-time optimization of
   the model and runtime saved about 8% on two tests and the binary then crashed at exit, so it was
-  not adopted. The mutant stage builds plain models, so it shares no compiled objects with the test
-  stage's coverage builds.
+  not adopted. The mutant stage now runs on the test stage's coverage builds and took 1,765 s of
+  processor time in ``make mutants`` on 3 cores, against 3,034 s in the run above. No whole
+  ``.ci/run`` has been made since, and with the other stages' figures of that run the sum would
+  still be about 10,400 s.
 
 Proofs
 ------

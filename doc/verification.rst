@@ -415,15 +415,23 @@ A newly drawn row names only its bench and fails until a case is chosen for it.
 
 ``scripts/mutants_run.sh`` runs the table:
 
-- It first builds every binary that a row names from an unmutated copy of the sources and runs every
-  named test on it once. The log shows each outcome, and a row whose test does not pass there fails.
+- It first runs every named test once on the unmutated design, with the test stage's own coverage
+  build of the bench (``build/coverage``). Make builds a binary there only when it is missing or out
+  of date, so ``make mutants`` also runs alone. The log shows each outcome, and a row whose test does
+  not pass there fails.
 - Each row gets its own copy with the line changed. Slang and the synthesis read must elaborate the
   copy in both builds, whichever build its test uses, because a row must never count as killed in
   one build while the other refuses it. A copy that either refuses does not build. This check costs
   about 6 s of processor time per row (slang 0.5 s and 1.3 s, the synthesis read 0.8 s and 3.3 s, for
   the small and the large build).
-- The copy builds only the one binary its test runs. The builds go through ccache (the runner sets it
-  up when ``OBJCACHE`` is not set), so a copy compiles again only the files that its line changes.
+- The copy builds only the one binary its test runs, with coverage and the same flags as the test
+  stage. Its build folder is placed inside the copy, at the same depth below the sources as the test
+  stage's build folder. The builds go through ccache with the repository as its base folder and the
+  working folder left out of the hash (the runner sets this up when ``OBJCACHE`` is not set), so a
+  copy compiles again only the files that its line changes and takes every other object from the
+  test stage's build.
+- The reference and mutant runs write their coverage data beside their logs in ``build/mutants``, to
+  keep it out of the data that the coverage report reads.
 - A kill is a FAIL or ERROR line of the bench or harness, or a failed assertion of a bound checker.
   The cycle watchdogs report through these lines. A build error is no kill, nor is the wall-clock
   limit of a test (``MUTANT_CASE_LIMIT``, 900 s), a known failure, or a test that ends without a
@@ -465,7 +473,7 @@ its outcome and processor time, and the number killed, proved equivalent, waived
    * - M06
      - root
      - ``top:small:smoke_parallel:1``
-     - killed, checker: tmb_merge: merged answer header disagrees with its parts
+     - killed, checker: tmb_merge: response packets interleaved at the egress
    * - M07
      - root
      - ``top:small:smoke:2``
@@ -529,7 +537,7 @@ its outcome and processor time, and the number killed, proved equivalent, waived
    * - M27
      - node
      - ``top:small:smoke_parallel:1``
-     - killed, NOP flag and count words 0x0 0x3FA00ECB, expected zero (no slots)
+     - killed, NOP flag and count words 0x0 0x1AE00837, expected zero (no slots)
    * - M28
      - ingress
      - ``framer:small:hunt:1``
@@ -635,16 +643,15 @@ its outcome and processor time, and the number killed, proved equivalent, waived
   does not parse the doubled negation of ``if (!!trst_n)``) are out of the table. M13 and M14 were
   killed in the runs before the runner checked that slang reads each copy.
 
-The last ``make mutants`` ran on 8 cores shared with other work, with ``MUTANT_JOBS=4`` and the
-compiler cache empty at the start. Its 45 rows gave 39 killed, 4 proved
-equivalent, 2 waived and 0 failed, in 2,080 s of wall time and 3,157 s of
-processor time. The unmutated builds and runs took 1,468 s of it, about 580 s of which is the build
-of the slice bench that M29 alone needs, because the slice bench's ``functional_across_reset`` case is
-the only test found that kills it. Each row spends about 6 s on its copy and elaboration. Most rows on a
-top-level test take 35 to 55 s in all, nearly all of it in the rebuild of the harness, but M23 and
-M24 take about 200 s, because their change reaches many of the harness's compiled files. A
-unit-bench row takes 10 to 35 s, except M38 (75 s), whose repair case runs to its watchdog, and M29
-(103 s) on the slice bench. This is above the 1,800 s we aim at for the stage.
+The last ``make mutants`` ran on 3 cores with ``MUTANT_JOBS=3``, after the coverage binaries had been
+built, in two calls: one for the 21 rows on top-level tests or proofs, and one for the 24 rows on
+unit benches. The top-level tests of ``make test COVERAGE=1`` ran on the same cores at the time. Its
+45 rows gave 39 killed, 4 proved equivalent, 2 waived and 0 failed, in 1,414 s of wall time and
+1,765 s of processor time, of which the unmutated runs took 162 s. Of the copies' compiler runs,
+9,581 of 9,715 (98.6%) were found in ccache, 9,185 of 9,265 for the top-level rows and 396 of 450
+for the unit-bench rows. Each row spends about 6 s on its copy and elaboration. A row on a top-level
+test takes 37 to 88 s in all, and a unit-bench row 11 to 60 s, except M29 (219 s) on the slice
+bench. This is within the 1,800 s we aim at for the stage.
 
 Continuous integration
 ----------------------
@@ -656,8 +663,8 @@ and the proofs run one after another on one core beside the tests, the coverage 
 tests, and the mutants start once the tests and the proofs have ended. With fewer cores the stages
 run in turn, and so do the test targets.
 
-No bench model is built twice in a run. Each is built with coverage, and that one build serves both
-the tests and the report. The longer runs stay outside CI:
+No bench model is built twice in a run. Each is built with coverage, and that one build serves the
+tests, the report and the mutants' runs on the unmutated design. The longer runs stay outside CI:
 
 - ``make test-top-long`` runs ``dv/tests/cases/top_long.txt``, the second and later seeds of
   top-level tests and the large build's runs that CI leaves out,
