@@ -729,7 +729,16 @@ tests, and the mutants start once the tests and the proofs have ended. With fewe
 run in turn, and so do the test targets.
 
 No bench model is built twice in a run. Each is built with coverage, and that one build serves the
-tests, the report and the mutants' runs on the unmutated design. The longer runs stay outside CI:
+tests, the report and the mutants' runs on the unmutated design.
+
+Every Verilator model asks the runtime whether its assertion controls are on at each evaluation of an
+assertion or cover point, two or three times each, and the installed runtime answers each query with
+a call that builds a mask in a loop. That took about half of a top-level test's processor time. Each
+bench therefore links ``dv/sim/assert_control.cpp``, which the linker places in front of the
+runtime's query (its ``--wrap`` option) and which keeps each answer until a call that can change the
+controls. Run by hand side by side on the small coverage model, ``seq_after_reset`` took 54 s of
+processor time without it and 29 to 32 s with it. The mutant runs show that the checkers still fire,
+since most rows are killed by a checker's assertion. The longer runs stay outside CI:
 
 - ``make test-top-long`` runs ``dv/tests/cases/top_long.txt``, the second and later seeds of
   top-level tests and the large build's runs that CI leaves out,
