@@ -55,30 +55,100 @@ module tmb_node_readout
     output word_t                      payload_word
 );
 
-  localparam int STATUS_WORDS = 1 + SLOTS * STATUS_WORDS_PER_SLOT;
+  localparam int NODE_STATUS_WORDS = 1;
+  localparam int STATUS_WORDS = NODE_STATUS_WORDS + SLOTS * STATUS_WORDS_PER_SLOT;
+
+  // Words of one slot in a READ_STATUS response
+  localparam int SLOT_STATE_WORD = 0;
+  localparam int SLOT_STOP_WORD = 1;
+  localparam int SLOT_FAIL_WORD = 2;
+  localparam int SLOT_COLUMN_WORD = 3;
+  localparam int SLOT_CYCLES_WORD = 4;
+
+  // READ_RA response words
+  localparam int RA_SUMMARY_WORD = 0;
+  localparam int RA_ROWS_WORD = 1;
+
+  // WORD LAYOUTS
+  typedef struct packed {
+    logic [WEIGHT_BITS-1:0] budget;
+    logic [6:0]             reserved;
+    logic                   configured;
+    logic [7:0]             node;
+  } node_status_word_t;
+
+  typedef struct packed {
+    logic [8:0]                   reserved_high;
+    logic [OP_INDEX_BITS-1:0]     stop_op;
+    logic [ELEMENT_BITS-1:0]      stop_element;
+    logic [RECORD_COUNT_BITS-1:0] occupancy;
+    logic                         reserved_cause;
+    stop_cause_e                  stop_cause;
+    logic                         reserved_flags;
+    logic                         stop_on_fail;
+    logic                         raw_view;
+    logic                         diagnosis;
+    logic                         failed;
+    array_state_e                 array_state;
+  } slot_state_word_t;
+
+  typedef struct packed {
+    logic [FAIL_COUNTER_BITS-1:0] dropped;
+    logic [3:0]                   reserved;
+    logic [ROW_BITS-1:0]          stop_row;
+  } slot_stop_word_t;
+
+  typedef struct packed {
+    logic [FAIL_COUNTER_BITS-1:0] rows;
+    logic [FAIL_COUNTER_BITS-1:0] reads;
+  } slot_fail_word_t;
+
+  typedef struct packed {
+    logic [15:0]                  reserved;
+    logic [FAIL_COUNTER_BITS-1:0] cols;
+  } slot_column_word_t;
+
+  typedef struct packed {
+    logic [21:0]                                reserved_high;
+    logic [tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] cols_used;
+    logic [1:0]                                 reserved_mid;
+    logic [tmb_ra_pkg::RA_SPARE_COUNT_BITS-1:0] rows_used;
+    logic [1:0]                                 reserved_low;
+    tmb_ra_pkg::ra_result_e                     result;
+  } ra_summary_word_t;
 
   // STATUS WORDS
   word_t [SLOTS-1:0][STATUS_WORDS_PER_SLOT-1:0] slot_status;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_status
-    assign slot_status[s][0] = {
-      9'd0,
-      stop_op[s],
-      stop_element[s],
-      occupancy[s],
-      1'b0,
-      stop_cause[s],
-      1'b0,
-      run_flags[s].stop_on_fail,
-      run_flags[s].raw_view,
-      run_flags[s].diagnosis,
-      fail_reads[s] != '0,
-      array_state[s]
-    };
-    assign slot_status[s][1] = {fail_dropped[s], 4'd0, stop_row[s]};
-    assign slot_status[s][2] = {fail_rows[s], fail_reads[s]};
-    assign slot_status[s][3] = {16'd0, fail_cols[s]};
-    assign slot_status[s][4] = run_cycles[s];
+    assign slot_status[s][SLOT_STATE_WORD] = slot_state_word_t'{
+            reserved_high: '0,
+            stop_op: stop_op[s],
+            stop_element: stop_element[s],
+            occupancy: occupancy[s],
+            reserved_cause: 1'b0,
+            stop_cause: stop_cause[s],
+            reserved_flags: 1'b0,
+            stop_on_fail: run_flags[s].stop_on_fail,
+            raw_view: run_flags[s].raw_view,
+            diagnosis: run_flags[s].diagnosis,
+            failed: fail_reads[s] != '0,
+            array_state: array_state[s]
+        };
+    assign slot_status[s][SLOT_STOP_WORD] = slot_stop_word_t'{
+            dropped: fail_dropped[s],
+            reserved: '0,
+            stop_row: stop_row[s]
+        };
+    assign slot_status[s][SLOT_FAIL_WORD] = slot_fail_word_t'{
+            rows: fail_rows[s],
+            reads: fail_reads[s]
+        };
+    assign slot_status[s][SLOT_COLUMN_WORD] = slot_column_word_t'{
+            reserved: '0,
+            cols: fail_cols[s]
+        };
+    assign slot_status[s][SLOT_CYCLES_WORD] = run_cycles[s];
   end
 
   // STATUS SNAPSHOT
@@ -90,11 +160,16 @@ module tmb_node_readout
   logic status_take;
   logic [1:0] status_late;  // clocks after the take
 
-  assign status_live[0] = {WEIGHT_BITS'(budget), 7'd0, configured, 8'(NODE_ID)};
+  assign status_live[0] = node_status_word_t'{
+          budget: budget,
+          reserved: '0,
+          configured: configured,
+          node: 8'(NODE_ID)
+      };
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_status_live
     for (genvar j = 0; j < STATUS_WORDS_PER_SLOT; j++) begin : g_word
-      assign status_live[1+s*STATUS_WORDS_PER_SLOT+j] = slot_status[s][j];
+      assign status_live[NODE_STATUS_WORDS+s*STATUS_WORDS_PER_SLOT+j] = slot_status[s][j];
     end
   end
 
@@ -117,10 +192,12 @@ module tmb_node_readout
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (status_late[0]) begin
-          status_snapshot[2+s*STATUS_WORDS_PER_SLOT][31:16] <= fail_dropped[s];
+          status_snapshot[NODE_STATUS_WORDS+s*STATUS_WORDS_PER_SLOT+SLOT_STOP_WORD]
+              [WORD_BITS-1-:FAIL_COUNTER_BITS] <= fail_dropped[s];
         end
         if (status_late[1]) begin
-          status_snapshot[4+s*STATUS_WORDS_PER_SLOT][15:0] <= fail_cols[s];
+          status_snapshot[NODE_STATUS_WORDS+s*STATUS_WORDS_PER_SLOT+SLOT_COLUMN_WORD]
+              [FAIL_COUNTER_BITS-1:0] <= fail_cols[s];
         end
       end
     end
@@ -184,12 +261,17 @@ module tmb_node_readout
         OP_READ_STATUS: payload_word = status_word;
         OP_READ_RA: begin
           unique case (payload_index)
-            6'd0: begin
-              payload_word = {
-                22'd0, ra_cols_used[slot], 2'd0, ra_rows_used[slot], 2'd0, ra_result[slot]
+            RSP_INDEX_BITS'(RA_SUMMARY_WORD): begin
+              payload_word = ra_summary_word_t'{
+                  reserved_high: '0,
+                  cols_used: ra_cols_used[slot],
+                  reserved_mid: '0,
+                  rows_used: ra_rows_used[slot],
+                  reserved_low: '0,
+                  result: ra_result[slot]
               };
             end
-            6'd1: payload_word = ra_rows;
+            RSP_INDEX_BITS'(RA_ROWS_WORD): payload_word = ra_rows;
             default: payload_word = ra_cols;
           endcase
         end
