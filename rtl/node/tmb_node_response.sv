@@ -27,6 +27,9 @@ module tmb_node_response
 );
 
   localparam int QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
+  localparam int WORD_COUNT_BITS = $clog2(HEADER_WORDS + MAX_RSP_PAYLOAD);
+  localparam int ROUTE_WORD = 0;
+  localparam int COMMAND_WORD = 1;
 
   logic busy;
 
@@ -54,8 +57,8 @@ module tmb_node_response
   end
 
   // WORD SEQUENCING
-  logic [6:0] word_index;
-  logic [6:0] word_total;
+  logic [WORD_COUNT_BITS-1:0] word_index;
+  logic [WORD_COUNT_BITS-1:0] word_total;
   logic issue;
   logic record_word;
   logic last_word;
@@ -76,18 +79,18 @@ module tmb_node_response
   flit_t queue_in;
   flit_t queue_out;
 
-  assign word_total = 7'(held_command.length) + 7'(HEADER_WORDS);
+  assign word_total = WORD_COUNT_BITS'(held_command.length) + WORD_COUNT_BITS'(HEADER_WORDS);
   assign last_word = word_index == word_total - 1'b1;
-  assign record_word = held_records && word_index > 7'(HEADER_WORDS);
-  assign payload_index = RSP_INDEX_BITS'(word_index - 7'(HEADER_WORDS));
+  assign record_word = held_records && word_index > WORD_COUNT_BITS'(HEADER_WORDS);
+  assign payload_index = RSP_INDEX_BITS'(word_index - WORD_COUNT_BITS'(HEADER_WORDS));
 
   // Issue only when the queue can take every word already in flight
   assign issue = busy && (32'(queue_count) + 32'(stage_valid) < QUEUE_DEPTH);
 
   always_comb begin
     case (word_index)
-      7'd0: local_word = held_route;
-      7'd1: local_word = held_command;
+      WORD_COUNT_BITS'(ROUTE_WORD): local_word = held_route;
+      WORD_COUNT_BITS'(COMMAND_WORD): local_word = held_command;
       default: local_word = payload_word;
     endcase
   end
