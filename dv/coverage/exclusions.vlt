@@ -26,4 +26,4 @@ coverage_off -file "*rtl/node/tmb_node_ctrl.sv" -lines 171
 
 // Constant functions that only set localparams. They run at elaboration and never in simulation.
 // line: function automatic logic [SLOTS-1:0] two_port_slots();
-coverage_off -file "*rtl/node/tmb_node_decode.sv" -lines 54-69
+coverage_off -file "*rtl/node/tmb_node_decode.sv" -lines 67-82

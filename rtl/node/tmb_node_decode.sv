@@ -49,6 +49,19 @@ module tmb_node_decode
   localparam int LANE_BITS = $clog2(RF_LANES);
   localparam int PER_LANE_BITS = $clog2(RF_ELEMENTS_PER_LANE);
   localparam op_kind_e OP_KIND_UNDEFINED = op_kind_e'(2'd3);
+  localparam int BANK_BITS = $clog2(RF_BANKS);
+
+  // Payload lengths in words
+  localparam len_t CONFIG_MIN_LENGTH = 1;
+  localparam len_t START_LENGTH = 2;
+  localparam len_t BP_LENGTH = 3;
+  localparam len_t BP_DATA_LENGTH = 13;  // with the data pattern
+  localparam len_t CLEAR_BP_LENGTH = 1;
+  localparam len_t READ_FAIL_LENGTH = 1;
+  localparam len_t REPAIR_LENGTH = 2;
+  localparam len_t SCAN_CONFIG_LENGTH = 2;
+  localparam len_t FLAG_LENGTH = 2;  // also the length of the repair words
+  localparam len_t READ_RA_LENGTH = 3;
 
   // BUILD CONSTANTS
   function automatic logic [SLOTS-1:0] two_port_slots();
@@ -170,14 +183,14 @@ module tmb_node_decode
   logic start_bad;
 
   assign start_flags = start_flags_t'(payload[0]);
-  assign start_bad = length != 9'd2 || !configured || start_flags.reserved != '0 ||
+  assign start_bad = length != START_LENGTH || !configured || start_flags.reserved != '0 ||
       start_flags.background > BG_WORD || (alg_rdw && (slot_mask & ~TWO_PORT_SLOTS) != '0);
 
   // SET_BP FIELDS
   bp_control_t bp_control;
   bp_vector_t bp_vector;
-  logic [4:0] vector_register;
-  logic [5:0] vector_element;
+  logic [VREG_BITS-1:0] vector_register;
+  logic [VECTOR_ELEMENT_BITS-1:0] vector_element;
   logic vector_bank;
   logic [ROW_BITS:0] bp_depth;
   logic bp_bad;
@@ -194,7 +207,7 @@ module tmb_node_decode
     if (bp_control.vector_form) begin
       bp_target_slot = vector_bank ? bank_slot(1) : bank_slot(0);
       bp_target_row = ROW_BITS'({
-        vector_register[4:1], vector_element[PER_LANE_BITS+LANE_BITS-1:LANE_BITS]
+        vector_register[VREG_BITS-1:BANK_BITS], vector_element[PER_LANE_BITS+LANE_BITS-1:LANE_BITS]
       });
       bp_target_mask = '1;
       bp_arm = vector_element[LANE_BITS-1:0] == LANE_BITS'(NODE_ID);
@@ -207,7 +220,7 @@ module tmb_node_decode
   end
 
   assign bp_depth = slot_depth[bp_target_slot];
-  assign bp_bad = length != (bp_control.data_enable ? 9'd13 : 9'd3) ||
+  assign bp_bad = length != (bp_control.data_enable ? BP_DATA_LENGTH : BP_LENGTH) ||
       bp_control.reserved != '0 || bp_control.reserved_low != '0 ||
       (bp_control.vector_form ? (bp_vector.reserved_high != '0 || bp_vector.reserved_low != '0 ||
       payload[2] != '0 || 32'(vector_element) >= RF_ELEMENTS) :
@@ -241,7 +254,7 @@ module tmb_node_decode
   assign repair_depth = slot_depth[target_slot];
   assign repair_width = slot_width[target_slot];
   // Rows and columns are checked whether their valid bits are set or not
-  assign repair_bad = length < 9'd2 || repair_rows.reserved_high != '0 ||
+  assign repair_bad = length < REPAIR_LENGTH || repair_rows.reserved_high != '0 ||
       repair_rows.reserved_low != '0 || repair_cols.reserved != '0 ||
       (ROW_BITS + 1)'(repair_rows.row1.row) >= repair_depth ||
       (ROW_BITS + 1)'(repair_rows.row0.row) >= repair_depth ||
@@ -289,7 +302,7 @@ module tmb_node_decode
         OP_CONFIG_ALG: begin
           flag_response = 1'b1;
           if (started != '0) status = ST_STATE_ERROR;
-          else if (length < 9'd1 || config_bad) status = ST_PARAM_ERROR;
+          else if (length < CONFIG_MIN_LENGTH || config_bad) status = ST_PARAM_ERROR;
         end
 
         OP_START: begin
@@ -325,7 +338,8 @@ module tmb_node_decode
 
         OP_CLEAR_BP: begin
           flag_response = 1'b1;
-          if (length != 9'd1 || payload[0][WORD_BITS-1:BREAKPOINTS] != '0) status = ST_PARAM_ERROR;
+          if (length != CLEAR_BP_LENGTH || payload[0][WORD_BITS-1:BREAKPOINTS] != '0)
+            status = ST_PARAM_ERROR;
         end
 
         OP_READ_STATUS: begin
@@ -333,13 +347,13 @@ module tmb_node_decode
         end
 
         OP_READ_FAIL: begin
-          if (length != 9'd1 || fail_read.reserved != '0 || fail_ack > fail_occupancy) begin
+          if (length != READ_FAIL_LENGTH || fail_read.reserved != '0 || fail_ack > fail_occupancy) begin
             status = ST_PARAM_ERROR;
           end else response_length = len_t'(fail_returned) * len_t'(RECORD_WORDS) + 1'b1;
         end
 
         OP_READ_REPAIR: begin
-          response_length = 9'd2;
+          response_length = REPAIR_LENGTH;
         end
 
         OP_WRITE_REPAIR: begin
@@ -349,14 +363,15 @@ module tmb_node_decode
 
         OP_SCAN_CONFIG: begin
           flag_response = 1'b1;
-          if (length != 9'd2 || scan_config.reserved != '0 || scan_config.capture_count == 4'd0 ||
+          if (length != SCAN_CONFIG_LENGTH || scan_config.reserved != '0 ||
+              scan_config.capture_count == '0 ||
               payload[1][WORD_BITS-1:CHAINS_PER_NODE] != '0) begin
             status = ST_PARAM_ERROR;
           end
         end
 
         OP_SCAN_READ: begin
-          response_length = 9'd4;
+          response_length = len_t'(SCAN_REPORT_WORDS);
         end
 
         OP_RUN_RA: begin
@@ -366,7 +381,7 @@ module tmb_node_decode
         end
 
         OP_READ_RA: begin
-          response_length = 9'd3;
+          response_length = READ_RA_LENGTH;
         end
 
         OP_APPLY_RA: begin
@@ -384,7 +399,7 @@ module tmb_node_decode
 
     // The repair words in force are returned even when the write is refused
     if (flag_response || opcode == OP_WRITE_REPAIR) begin
-      response_length = 9'd2;
+      response_length = FLAG_LENGTH;
     end
   end
 

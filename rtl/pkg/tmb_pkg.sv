@@ -377,11 +377,14 @@ package tmb_pkg;
   } bp_control_t;
 
   // SET_BP word 1 in vector form
+  localparam int VREG_BITS = 5;
+  localparam int VECTOR_ELEMENT_BITS = 6;
+
   typedef struct packed {
-    logic [9:0]  reserved_high;
-    logic [5:0]  element;
-    logic [10:0] reserved_low;
-    logic [4:0]  vreg;
+    logic [9:0]                     reserved_high;
+    logic [VECTOR_ELEMENT_BITS-1:0] element;
+    logic [10:0]                    reserved_low;
+    logic [VREG_BITS-1:0]           vreg;
   } bp_vector_t;
 
   // FAIL RECORDS
