@@ -257,17 +257,20 @@ module tmb_fail_slot
 
   // FAILING COLUMNS
   // The bit count is taken in two stages from the sticky map, so it trails the map by two clocks.
+  localparam int GROUP_COUNT_BITS = $clog2(GROUP_BITS + 1);
+  localparam int COLUMN_SUM_BITS = $clog2(MAX_PHYS_BITS + 1);
+
   logic [PHYS_BITS-1:0] fail_map;
   logic [GROUPS*GROUP_BITS-1:0] map_padded;
-  logic [GROUPS-1:0][4:0] group_count;
-  logic [7:0] column_sum;
+  logic [GROUPS-1:0][GROUP_COUNT_BITS-1:0] group_count;
+  logic [COLUMN_SUM_BITS-1:0] column_sum;
 
   assign map_padded = (GROUPS * GROUP_BITS)'(fail_map);
 
   always_comb begin
     column_sum = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      column_sum = column_sum + 8'(group_count[g]);
+      column_sum = column_sum + COLUMN_SUM_BITS'(group_count[g]);
     end
   end
 
@@ -284,7 +287,7 @@ module tmb_fail_slot
         fail_map <= fail_map | cmp.spare_syndrome[PHYS_BITS-1:0];
       end
       for (int g = 0; g < GROUPS; g++) begin
-        group_count[g] <= 5'($countones(map_padded[g*GROUP_BITS+:GROUP_BITS]));
+        group_count[g] <= GROUP_COUNT_BITS'($countones(map_padded[g*GROUP_BITS+:GROUP_BITS]));
       end
       fail_cols <= FAIL_COUNTER_BITS'(column_sum);
     end
@@ -298,15 +301,19 @@ module tmb_fail_slot
     $error("tmb_fail_slot: a record has more words than the read table");
   end
 
-  logic [7:0] vector_register;
-  logic [7:0] vector_element;
+  logic [RECORD_VECTOR_BITS-1:0] vector_register;
+  logic [RECORD_VECTOR_BITS-1:0] vector_element;
   word_t [SYNDROME_WORDS-1:0] syndrome_words;
   word_t [TABLE_WORDS-1:0] record_words;
 
   // Inverse register-file mapping: the row splits into register and element bits
-  assign vector_register = 8'(({read_entry.row >> PER_LANE_BITS, BANK_BITS'(SLOT_RF_BANK[SLOT])}));
-  assign vector_element  = 8'({read_entry.row[PER_LANE_BITS-1:0], LANE_BITS'(NODE_ID)});
-  assign syndrome_words  = (SYNDROME_WORDS * WORD_BITS)'(read_entry.syndrome);
+  assign vector_register = RECORD_VECTOR_BITS'(({
+    read_entry.row >> PER_LANE_BITS, BANK_BITS'(SLOT_RF_BANK[SLOT])
+  }));
+  assign vector_element = RECORD_VECTOR_BITS'({
+    read_entry.row[PER_LANE_BITS-1:0], LANE_BITS'(NODE_ID)
+  });
+  assign syndrome_words = (SYNDROME_WORDS * WORD_BITS)'(read_entry.syndrome);
 
   always_comb begin
     record_words = '0;

@@ -416,10 +416,12 @@ package tmb_pkg;
     logic [ROW_BITS-1:0]      row;
   } record_head_t;
 
+  localparam int RECORD_VECTOR_BITS = 8;
+
   typedef struct packed {
-    logic [15:0] reserved;
-    logic [7:0]  vreg;
-    logic [7:0]  element;
+    logic [15:0]                   reserved;
+    logic [RECORD_VECTOR_BITS-1:0] vreg;
+    logic [RECORD_VECTOR_BITS-1:0] element;
   } record_vector_t;
 
   // REPAIR REGISTER
