@@ -17,7 +17,7 @@ coverage_off -file "*rtl/array/tmb_march_seq.sv" -lines 401
 // (CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT, FUSE_READ), and each has its
 // own arm here, so the unsupported-opcode arm cannot be reached in the design.
 // line: default: begin
-coverage_off -file "*rtl/repair/tmb_repair_ctrl.sv" -lines 418-421
+coverage_off -file "*rtl/repair/tmb_repair_ctrl.sv" -lines 428-431
 
 // The command state machine names all four encodings of its two bits, so the default arm cannot
 // be reached.

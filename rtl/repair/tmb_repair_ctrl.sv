@@ -45,6 +45,7 @@ module tmb_repair_ctrl
   localparam int SIGNATURE_INDEX_BITS = $clog2(SIGNATURE_WORDS);
   localparam int ENTRY_COUNT_BITS = SIGNATURE_INDEX_BITS;
   localparam logic [7:0] SIGNATURE_MARK = 8'hA5;
+  localparam int CORRECTION_COUNT_BITS = 8;
 
   // SIGNATURE WORDS
   // Word 0 is the header, and each repaired array takes a rows word and a columns word after it
@@ -59,6 +60,15 @@ module tmb_repair_ctrl
     spare_row_t row1;
     spare_row_t row0;
   } signature_rows_t;
+
+  // Word 0 of the FUSE_PROGRAM, FUSE_VERIFY and FUSE_BOOT responses
+  typedef struct packed {
+    logic [7:0]                       reserved_high;
+    logic [CORRECTION_COUNT_BITS-1:0] copy_b_words;
+    logic [CORRECTION_COUNT_BITS-1:0] corrected_bits;
+    logic [1:0]                       reserved_low;
+    logic [WORD_INDEX_BITS-1:0]       signature_length;
+  } fuse_result_word_t;
 
   localparam logic [SIGNATURE_INDEX_BITS-1:0] ENTRY_ROWS_WORD = 1;
   localparam logic [SIGNATURE_INDEX_BITS-1:0] ENTRY_COLUMNS_WORD = 2;
@@ -192,8 +202,8 @@ module tmb_repair_ctrl
   logic entry_fetched;
   logic [INDEX_BITS:0] array_index;
   logic entry_overflow;
-  logic [7:0] corrected_bits;
-  logic [7:0] copy_b_words;
+  logic [CORRECTION_COUNT_BITS-1:0] corrected_bits;
+  logic [CORRECTION_COUNT_BITS-1:0] copy_b_words;
   logic [STATUS_BITS-1:0] failure;
   signature_rows_t entry_word;
   repair_cols_word_t entry_columns;
@@ -340,8 +350,8 @@ module tmb_repair_ctrl
               failure <= ST_FUSE_ERROR;
               state   <= REPAIR_BOOT_END;
             end else if (!decode_uncorrectable) begin
-              corrected_bits <= corrected_bits + 8'(decode_corrected);
-              copy_b_words <= copy_b_words + 8'(state == REPAIR_WAIT_B);
+              corrected_bits <= corrected_bits + CORRECTION_COUNT_BITS'(decode_corrected);
+              copy_b_words <= copy_b_words + CORRECTION_COUNT_BITS'(state == REPAIR_WAIT_B);
               state <= REPAIR_STORE;
             end else if (state == REPAIR_WAIT_A) begin
               state <= REPAIR_READ_B;
@@ -523,11 +533,17 @@ module tmb_repair_ctrl
           unique case (operation)
             OP_CHAIN_LOAD, OP_CHAIN_CAPTURE: response_data[0] <= chain_crc;
             OP_FUSE_READ: begin
-              response_data[0] <= fuse_read_code[31:0];
-              response_data[1] <= WORD_BITS'(fuse_read_code[CODE_BITS-1:32]);
+              response_data[0] <= fuse_read_code[WORD_BITS-1:0];
+              response_data[1] <= WORD_BITS'(fuse_read_code[CODE_BITS-1:WORD_BITS]);
             end
             default: begin
-              response_data[0] <= {8'd0, copy_b_words, corrected_bits, 2'd0, signature_length};
+              response_data[0] <= fuse_result_word_t'{
+                  reserved_high: '0,
+                  copy_b_words: copy_b_words,
+                  corrected_bits: corrected_bits,
+                  reserved_low: '0,
+                  signature_length: signature_length
+              };
             end
           endcase
           state <= REPAIR_IDLE;
