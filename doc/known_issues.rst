@@ -298,15 +298,19 @@ Weaknesses found by reading or by probes
   end-of-line comment on a port or a region with formatting turned off would keep them apart, and
   the team uses neither.
 - Widths and word positions without a name remain in the redundancy intake's spare and cell counts,
-  the merge unit's word selects, the node's READ_STATUS and READ_RA words (``tmb_node_readout``) and
-  response word counter (``tmb_node_response``), the vector breakpoint fields and length checks of
-  ``tmb_node_decode``, the fail slot's column and vector counts, the reservation word counts of
-  ``tmb_reserve_if``, the repair controller's correction counters and the top level's merge, repair
-  address and TAP counter signals. The slice, router and TAP testbenches and the framer, analysis,
-  harness and model bridge drivers are longer than 600 lines each and are not split. About half of
-  the RTL comments are sentences rather than bare labels.
-- Every design module that the house-style pass changed, and the whole node, was proved equal to
-  the RTL before the pass with Yosys's equivalence commands in the small build, and six of them in
-  the large build too. That was a one-off check, not a make target. The unit benches and the small
-  build's CI list pass on the new RTL. Synthesis, layout, the netlist proof and the gate-level runs
-  were not repeated after the pass, so their figures are from the RTL before it.
+  the merge unit's word selects, the reservation word counts of ``tmb_reserve_if`` and the top
+  level's merge, repair address and TAP counter signals. A few also remain in modules whose listed
+  words were named: the flag and repair word selects of ``tmb_node_readout``, the CONFIG_ALG
+  reserved bits and acted count of ``tmb_node_decode``, the fail slot's record counts per compare
+  and the repair controller's signature header fields. The slice, router and TAP testbenches and the
+  framer, analysis, harness and model bridge drivers are longer than 600 lines each and are not
+  split. About half of the RTL comments are sentences rather than bare labels.
+- Every design module that the house-style pass changed, and the whole node, was proved equal to the
+  RTL before the pass with Yosys's equivalence commands in the small build, and six of them in the
+  large build too. The later naming of the node readout, response and decode words, the fail slot's
+  counts and the repair controller's counters was proved the same way, module by module in both
+  builds, the fail slot also inside the fail capture, and the whole node again in the small build.
+  That was a one-off check, not a make target. The unit benches and the small build's CI list pass
+  on the RTL of the first pass. After the later naming only the repair bench and the small build's
+  CI list were run again, and both pass. Synthesis, layout, the netlist proof and the gate-level
+  runs were not repeated after the pass, so their figures are from the RTL before it.
