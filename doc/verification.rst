@@ -439,6 +439,49 @@ reset or the clock after, and seeds 2 to 6 each do.
        spare column shows the register that it used. Each array changes once, WRITE_REPAIR before its
        answer, and the chain update reaches node n exactly n clocks after node 0
 
+Target runs
+-----------
+
+The targets are measured by the tests below. The long targets ran on the design before the last
+naming changes of the node readout, response, decode, fail slot and repair controller, which were
+proved equal to it module by module and give the same synthesis results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - figure
+     - make target (test)
+   * - March C- on the 4,096-word array, large build
+     - 40,989 cycles from the START's last word entering the port to ``irq_done`` in the raw view
+       (diagnosis) and in the repaired view (production), which is 10N+29 against the limit of 10N+32
+     - ``make test`` (``march_c_budget``)
+   * - full large-build run against the model's lower bound
+     - 100.1% at budget 2048, 100.2% at 1000 and 100.6% at 4096
+     - ``make test-top-long`` (``full_run_bound``)
+   * - repair rate through analysis, repair and rerun, large build
+     - 320 of 320 solver-repairable maps (100.00%)
+     - ``make test-top-long`` (``repair_rate_top``)
+   * - scan load with MISR unload, large build
+     - 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as
+       often as it carries one, 94.85% with 64-bit chains, below 95% and on the known-failure list
+     - ``make test-top-long`` (``scan_efficiency``, ``scan_efficiency_status_reads``)
+   * - frame lock after corrupted packets, large build, 100,000 per port
+     - parallel port 100.000% within 520 words (worst 509 words), TAP port 100.000% (worst 271).
+       Counted to the CRC word of the first good packet, the parallel port reaches 99.654% (worst
+       754 words) and the TAP port 100.000% (worst 276)
+     - ``make test-framer-long``
+   * - frame lock, small build, 20,000 per port
+     - parallel port 100.000% (worst 511 words), TAP port 100.000% (worst 276). Counted to the CRC
+       word, 99.680% (worst 730) and 100.000%
+     - ``make test-framer-long``
+   * - repair rate on 20,000 repairable fault maps
+     - 99.88% of the exhaustive solver, and all 1,314 solver-repairable maps of 2,000 open maps
+     - ``make test-ra-long``
+
+The last ``make test-top-long`` passed 125 runs with one known failure
+(``scan_efficiency_status_reads``) in 63 minutes on 6 cores.
+
 Formal proofs
 -------------
 
