@@ -303,7 +303,7 @@ Weaknesses found by reading or by probes
   large build too. The later naming of the node readout, response and decode words, the fail slot's
   counts and the repair controller's counters was proved the same way, module by module in both
   builds, the fail slot also inside the fail capture, and the whole node again in the small build.
-  That was a one-off check, not a make target. The unit benches and the small build's CI list pass
-  on the RTL of the first pass. After the later naming only the repair bench and the small build's
-  CI list were run again, and both pass. Synthesis, layout, the netlist proof and the gate-level
-  runs were not repeated after the pass, so their figures are from the RTL before it.
+  That was a one-off check, not a make target. On the final RTL, ``make synth-large`` and
+  ``make synth-small`` give the same cell counts, areas and slacks as before the pass, and
+  ``make gate-small`` passes. ``make pnr``, with its layout and netlist proofs, was not repeated
+  after the pass, so its figures are from the RTL before it.

@@ -459,10 +459,10 @@ tools.
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make pnr`` on the current RTL, as one command on 4 cores
-(``PNR_CORES=4``) of a shared machine. In one build folder it ran synthesis, the layout to ``finish``
-with the GDS merge, the report, and then the two jobs of equivalence, one after the other. The
-netlist it laid out is the same file as that of ``make synth-small`` above. The timing figures come
+The figures below come from one run of ``make pnr`` as one command on 4 cores (``PNR_CORES=4``) of a
+shared machine, on the RTL before the house-style renames, whose synthesis gives the same figures (see
+the known issues). In one build folder it ran synthesis, the layout to ``finish`` with the GDS merge,
+the report, and then the two jobs of equivalence, one after the other. The timing figures come
 from the final report on the extracted parasitics.
 
 .. list-table:: Small build after routing
