@@ -8,7 +8,7 @@ each case.
 
 A test named alone is a top-level test of the CI list (``make test``). Benches, proofs, the protocol
 models and the long list (``make test-top-long``) are named as such. Every bench and every top-level
-test of the CI list named below passed in the 2-core CI run that the test plan records, and none of
+test of the CI list named below passed in the two CI runs that the test plan records, and none of
 them is on the list of known failures. The protocol models (``make model``) and the long list run
 outside CI, and each row that names one of them says what is known of it.
 

@@ -357,9 +357,10 @@ Proofs
 Results
 -------
 
-In the later run of ``.ci/run`` pinned to 2 cores, with both engine changes, every one of the 28
-proofs of the CI list passed, in 307 s of wall time and 608 s of processor time for the stage
-(``fail_slot:check`` 78 s and ``power_sched:reach`` 100 s of wall time). The figures below are from
+In the last two runs of ``.ci/run``, with both engine changes, every one of the 28 proofs of the CI
+list passed: on 8 cores in 703 s of wall time and 495 s of processor time for the stage
+(``fail_slot:check`` 104 s and ``power_sched:reach`` 67 s of wall time, beside the tests), and pinned to
+2 cores in 244 s and 478 s (61 s and 87 s). The figures below are from
 one run of each list before those changes, on a shared 8-core machine with a load average between
 40 and 49 from other jobs: ``make formal FORMAL_JOBS=1`` for the CI list and
 ``make formal-long FORMAL_JOBS=3`` for the long list. Under that load a proof's wall time was about

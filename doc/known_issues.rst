@@ -52,19 +52,6 @@ Targets
   10 and 12 of a trial run), so the rule was not adopted.
 - The scan target is measured with MISR unload only. Compare-mode unload, in which the vectors of a
   packet alternate stimulus and expected data, is not measured against 95%.
-- CI misses its time aims. One ``.ci/run`` on a clean clone pinned to 2 cores (``taskset -c 0,1``) took
-  89 s for lint, 5 s for elab, 4,275 s of wall time and 7,949 s of processor time for the test stage
-  (5,298 checks passed), 307 s and 608 s for the proofs, and 1,567 s and 3,034 s for the mutants, so 104
-  minutes 20 s in all against the aim of 90 minutes, and the stages' processor time adds up to 11,723 s
-  against the aim of 9,000 s. Its coverage report failed on two cover points (a parallel word in a clock
-  of a TAP reset, and in the clock after), which seed 1 of ``reset_alone_first_cycle`` no longer reaches
-  on the current egress. Seed 2 of that test reaches both and is back in CI, and the report passes on
-  that run's data with seed 2 added. A whole run on 8 cores has not been made on the current lists. The
-  top-level tests take 6,353 s of the test stage's processor time, and about half of a top-level test's
-  time goes to two functions of the simulator's runtime that every assertion evaluation calls (the
-  assertion control checks). Link-time optimization of the model and runtime saved about 8% on two tests
-  and the binary then crashed at exit, so it was not adopted. The mutant stage builds plain models, so
-  it shares no compiled objects with the test stage's coverage builds.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted,
   and the bench fails below 99.9% by that count. Counted up to that packet's CRC word instead, the
   parallel port reaches 99.654% within 520 words (worst 754 words), which is below the target of
@@ -102,8 +89,8 @@ Proofs
   ``async_fifo:reach``, whose cover is now searched from step 64 and is reached at step 66.
 - In a run of the CI list on that loaded machine (``make formal FORMAL_JOBS=1``), ``fail_slot:check``
   and ``power_sched:reach`` reached their 300 s limits. Both now run on faster engines (abc's dc2
-  ahead of pdr, and boolector), and the whole CI list passed with them in the 2-core run of
-  ``.ci/run`` (78 s and 100 s of wall time). A CI proof can still reach its limit on a machine that
+  ahead of pdr, and boolector), and the whole CI list passed with them in the last two runs of
+  ``.ci/run`` (at most 104 s of wall time). A CI proof can still reach its limit on a machine that
   is loaded several times over.
 - The power scheduler's budget and wait proofs run on an 8-array proof build. The 16-array induction
   did not finish in 300 s, with either induction or abc pdr. Rank writes are free in the budget and

@@ -781,7 +781,9 @@ bench therefore links ``dv/sim/assert_control.cpp``, which the linker places in 
 runtime's query (its ``--wrap`` option) and which keeps each answer until a call that can change the
 controls. Run by hand side by side on the small coverage model, ``seq_after_reset`` took 54 s of
 processor time without it and 29 to 32 s with it. The mutant runs show that the checkers still fire,
-since most rows are killed by a checker's assertion. The longer runs stay outside CI:
+since 21 of the 39 rows killed in CI are killed by a checker's assertion.
+
+The longer runs stay outside CI:
 
 - ``make test-top-long`` runs ``dv/tests/cases/top_long.txt``, the second and later seeds of
   top-level tests and the large build's runs that CI leaves out,
@@ -789,48 +791,67 @@ since most rows are killed by a checker's assertion. The longer runs stay outsid
   their full counts,
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
-One run of ``.ci/run`` on a clean clone with an empty home folder, pinned to 2 cores
-(``taskset -c 0,1``), gave the figures below. It ran on the lists before seed 2 of
-``reset_alone_first_cycle`` went back into CI, and its coverage report failed on the two cover
-points that seed reaches. The report passes on that run's data with the seed's own data added, which
-adds about 160 s of processor time to the test stage. A whole run on 8 cores has not been made on the
-current lists.
+Two runs of ``.ci/run`` on clean clones with an empty home folder gave the figures below, one on all
+8 cores of the machine with nothing else running, and one pinned to 2 cores (``taskset -c 0,1``) while
+the long targets ran on the other cores. Both ran the same lists and RTL, apart from renames in the
+RTL that came after the 2-core run. Each aim is met: 19 minutes 19 s on 8 cores against half an hour,
+80 minutes 6 s on 2 cores against 90 minutes, and the stages' processor time adds up to 8,346 s and
+8,828 s against 9,000 s.
 
-.. list-table:: CI stages on 2 cores
+.. list-table:: CI stages, wall and processor seconds
    :header-rows: 1
 
    * - stage
      - result
-     - wall (s)
-     - processor (s)
+     - 8 cores, wall
+     - 8 cores, processor
+     - 2 cores, wall
+     - 2 cores, processor
    * - lint
      - pass
-     - 89
-     - 110
+     - 158
+     - 94
+     - 66
+     - 86
    * - elab
      - pass
-     - 5
-     - 5
+     - 12
+     - 4
+     - 4
+     - 4
    * - test
-     - pass, 5,298 checks
-     - 4,275
-     - 7,949
+     - pass, 5,310 checks
+     - 917
+     - 6,244
+     - 3,655
+     - 6,688
    * - coverage-report
-     - failed on two cover points, see above
+     - pass, small build 98.76% of lines, 97.61% of branches, 231 of 234 cover points and 3 known misses
+     - 16
      - 17
+     - 16
      - 17
    * - formal
      - pass, 28 proofs
-     - 307
-     - 608
+     - 703
+     - 495
+     - 244
+     - 478
    * - mutants
      - pass, 45 rows: 39 killed, 4 proved equivalent, 2 waived
-     - 1,567
-     - 3,034
+     - 242
+     - 1,491
+     - 821
+     - 1,555
 
-The whole run took 104 minutes 20 s of wall time, and its stages 11,723 s of processor time. In
-the test stage the top-level tests took 3,193 s of wall time and 6,353 s of processor time, the
-TAP bench 468 s, the slice bench 426 s and the other benches 702 s of processor time together.
+On 8 cores lint, elab and the proofs run one after another beside the tests, so their wall times
+overlap the test stage's. In the test stage the top-level tests took 4,325 s of processor time on
+8 cores and 4,870 s on 2 cores, about 1,900 s of it for the two coverage models' builds. The TAP
+bench took 544 s and 508 s, the slice bench 522 s and 453 s, and the other benches about 850 s
+together. The longest top-level test ran 248 s of its 3,600 s limit on 2 cores, and the longest
+proof 87 s. The earlier run on 2 cores, before
+the assertion-control answers were kept and the mutants reused the test stage's builds, took 104
+minutes 20 s and 11,723 s of processor time.
 
 Sign-off simulation
 -------------------
@@ -898,9 +919,8 @@ longer holds it. Cover points are the labelled cover properties (``cp_*``) of th
 be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
 and the reason, and is then printed as a known miss.
 
-The figures below come from the data of ``make test COVERAGE=1`` in the 2-core run of ``.ci/run``
-above (5,298 checks passed), with seed 2 of ``reset_alone_first_cycle`` run on the same coverage
-build, and ``make coverage-report``.
+The figures below come from ``make coverage-report`` on the data of ``make test COVERAGE=1`` in the
+8-core run of ``.ci/run`` above (5,310 checks passed). The 2-core run gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -911,7 +931,7 @@ build, and ``make coverage-report``.
      - cover points hit
      - known misses
    * - small
-     - 98.76% (794 of 804)
+     - 98.76% (795 of 805)
      - 97.61% (1,468 of 1,504)
      - 231 of 234
      - 3
