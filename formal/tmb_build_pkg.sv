@@ -13,6 +13,7 @@ package tmb_build_pkg;
   localparam int SLOT_DEPTH[SLOTS] = '{64, 64, 1024, 128};
   localparam int SLOT_ADDR_BITS[SLOTS] = '{6, 6, 10, 7};
   localparam int SLOT_WIDTH[SLOTS] = '{32, 32, 72, 16};
+  localparam bit SLOT_ECC[SLOTS] = '{1'b0, 1'b0, 1'b1, 1'b0};
   localparam int SLOT_LATENCY[SLOTS] = '{1, 1, 2, 2};
   localparam bit SLOT_RF[SLOTS] = '{1'b1, 1'b1, 1'b0, 1'b0};
   localparam int SLOT_RF_BANK[SLOTS] = '{0, 1, 0, 0};

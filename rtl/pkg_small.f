@@ -1,3 +1,4 @@
 rtl/pkg/tmb_pkg.sv
 rtl/pkg/tmb_crc_pkg.sv
+rtl/pkg/tmb_ecc_pkg.sv
 rtl/pkg/small/tmb_build_pkg.sv

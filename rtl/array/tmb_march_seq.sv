@@ -57,6 +57,7 @@ module tmb_march_seq
   // RUN SETTINGS
   logic                                 diagnosis;
   logic                                 raw_view;
+  logic                                 ecc_view;
   background_e                          background;
   word_t                                background_word;
   logic        [ELEMENT_COUNT_BITS-1:0] element_count;
@@ -283,6 +284,7 @@ module tmb_march_seq
     if (rst) begin
       diagnosis       <= 1'b0;
       raw_view        <= 1'b0;
+      ecc_view        <= 1'b0;
       background      <= BG_SOLID;
       background_word <= '0;
       element_count   <= '0;
@@ -292,6 +294,7 @@ module tmb_march_seq
     end else if (start_accept) begin
       diagnosis       <= ctrl.flags.diagnosis;
       raw_view        <= ctrl.flags.raw_view;
+      ecc_view        <= ctrl.flags.ecc_view;
       background      <= ctrl.flags.background;
       background_word <= ctrl.background_word;
       element_count   <= ctrl.element_count;
@@ -496,6 +499,7 @@ module tmb_march_seq
   // TEST OUTPUTS
   assign test.active = taken;
   assign test.raw_view = raw_view;
+  assign test.ecc_view = ecc_view;
   assign test.background = background;
   assign test.background_word = background_word;
   assign test.valid = issue;

@@ -2,20 +2,24 @@
 interface tmb_cmp_if;
   import tmb_pkg::*;
 
-  logic                     valid;
-  logic [ ELEMENT_BITS-1:0] element;
+  logic valid;
+  logic [ELEMENT_BITS-1:0] element;
   logic [OP_INDEX_BITS-1:0] op;
-  logic [     ROW_BITS-1:0] row;  // logical row
-  logic                     spare_hit;  // repaired view, a spare row served the read
-  logic                     last;
-  logic [  BREAKPOINTS-1:0] bp_pending;
+  logic [ROW_BITS-1:0] row;  // logical row
+  logic spare_hit;  // repaired view, a spare row served the read
+  logic last;
+  logic [BREAKPOINTS-1:0] bp_pending;
 
-  logic                     main_fail;
+  logic main_fail;
   logic [MAX_PHYS_BITS-1:0] main_syndrome;
-  logic                     spare_valid;  // raw view, spare row tested with main rows 0 and 1
-  logic                     spare_fail;
+  logic spare_valid;  // raw view, spare row tested with main rows 0 and 1
+  logic spare_fail;
   logic [MAX_PHYS_BITS-1:0] spare_syndrome;
   logic [MAX_DATA_BITS-1:0] read_data;  // logical data bits, for data breakpoints
+
+  // ECC view: main_syndrome holds the data syndrome and read_data the corrected data
+  logic ecc_view;
+  ecc_code_status_t [MAX_CODE_WORDS-1:0] ecc_code;
 
   modport wrap(
       output valid,
@@ -30,7 +34,9 @@ interface tmb_cmp_if;
       output spare_valid,
       output spare_fail,
       output spare_syndrome,
-      output read_data
+      output read_data,
+      output ecc_view,
+      output ecc_code
   );
   modport capture(
       input valid,
@@ -45,6 +51,8 @@ interface tmb_cmp_if;
       input spare_valid,
       input spare_fail,
       input spare_syndrome,
-      input read_data
+      input read_data,
+      input ecc_view,
+      input ecc_code
   );
 endinterface

@@ -6,6 +6,8 @@ interface tmb_func_if #(
   logic                 read;
   logic [ADDR_BITS-1:0] read_addr;
   logic [DATA_BITS-1:0] read_data;
+  logic                 read_corrected;
+  logic                 read_uncorrectable;
   logic                 write;
   logic [ADDR_BITS-1:0] write_addr;
   logic [DATA_BITS-1:0] write_data;
@@ -15,6 +17,8 @@ interface tmb_func_if #(
       output read,
       output read_addr,
       input read_data,
+      input read_corrected,
+      input read_uncorrectable,
       output write,
       output write_addr,
       output write_data,
@@ -24,6 +28,8 @@ interface tmb_func_if #(
       input read,
       input read_addr,
       output read_data,
+      output read_corrected,
+      output read_uncorrectable,
       input write,
       input write_addr,
       input write_data,

@@ -5,6 +5,7 @@ interface tmb_test_if;
   // Run settings, stable while active
   logic                            active;  // the array is taken from the tile
   logic                            raw_view;
+  logic                            ecc_view;  // repaired view through the code
   background_e                     background;
   word_t                           background_word;
 
@@ -24,6 +25,7 @@ interface tmb_test_if;
   modport seq(
       output active,
       output raw_view,
+      output ecc_view,
       output background,
       output background_word,
       output valid,
@@ -39,6 +41,7 @@ interface tmb_test_if;
   modport wrap(
       input active,
       input raw_view,
+      input ecc_view,
       input background,
       input background_word,
       input valid,

@@ -66,6 +66,9 @@ package tmb_pkg;
     OP_APPLY_RA      = 8'h22,
     OP_READ_REPAIR   = 8'h23,
     OP_WRITE_REPAIR  = 8'h24,
+    OP_SET_ECC       = 8'h28,
+    OP_CLEAR_ECC     = 8'h29,
+    OP_READ_ECC      = 8'h2A,
     OP_SCAN_CONFIG   = 8'h30,
     OP_SCAN_DATA     = 8'h31,
     OP_SCAN_READ     = 8'h32,
@@ -191,6 +194,23 @@ package tmb_pkg;
         info.slot_rule = SLOTS_ONE;
         info.max_payload = 9'd2;
         info.max_response = 9'd2;
+      end
+      OP_SET_ECC: begin
+        info.multicast_ok = 1'b1;
+        info.slot_rule = SLOTS_ANY;
+        info.max_payload = 9'd2;
+        info.max_response = 9'd3;
+      end
+      OP_CLEAR_ECC: begin
+        info.multicast_ok = 1'b1;
+        info.slot_rule = SLOTS_ANY;
+        info.max_payload = 9'd0;
+        info.max_response = 9'd3;
+      end
+      OP_READ_ECC: begin
+        info.slot_rule = SLOTS_ONE;
+        info.max_payload = 9'd1;
+        info.max_response = 9'd22;
       end
       OP_SCAN_CONFIG: begin
         info.multicast_ok = 1'b1;
@@ -340,7 +360,8 @@ package tmb_pkg;
 
   // START payload word 0 (word 1 is the programmed background word)
   typedef struct packed {
-    logic [25:0] reserved;
+    logic [24:0] reserved;
+    logic        ecc_view;
     background_e background;
     logic        stop_on_fail;
     logic        raw_view;
@@ -386,6 +407,80 @@ package tmb_pkg;
     logic [10:0]                    reserved_low;
     logic [VREG_BITS-1:0]           vreg;
   } bp_vector_t;
+
+  // ECC
+  localparam int ECC_DATA_BITS = 64;
+  localparam int ECC_CHECK_BITS = 8;
+  localparam int ECC_CODE_BITS = ECC_DATA_BITS + ECC_CHECK_BITS;
+  localparam int MAX_CODE_WORDS = 2;
+  localparam int ECC_COLUMN_BITS = 8;  // stored column of an injection position
+  localparam int ECC_COUNT_BITS = 16;
+  localparam int ECC_EVENT_NUMBER_BITS = 16;
+  localparam int ECC_LOG_DEPTH = 8;
+  localparam int ECC_LOG_COUNT_BITS = $clog2(ECC_LOG_DEPTH + 1);
+  localparam int ECC_ENTRY_WORDS = 2;
+  localparam int ECC_READ_HEAD_WORDS = 6;  // READ_ECC words ahead of the entries
+
+  typedef enum logic [1:0] {
+    ECC_NONE          = 2'd0,
+    ECC_CORRECTED     = 2'd1,
+    ECC_UNCORRECTABLE = 2'd2
+  } ecc_result_e;
+
+  typedef enum logic {
+    ECC_SOURCE_FUNCTIONAL = 1'b0,
+    ECC_SOURCE_TEST       = 1'b1
+  } ecc_source_e;
+
+  // Decode outcome of one code word
+  typedef struct packed {
+    ecc_result_e               result;
+    logic [ECC_CHECK_BITS-1:0] syndrome;
+  } ecc_code_status_t;
+
+  // Syndrome event of one decoded read, as the wrapper reports it
+  typedef struct packed {
+    logic [ROW_BITS-1:0]                   row;     // logical row
+    ecc_source_e                           source;
+    logic                                  spare;   // a spare row served the read
+    ecc_code_status_t [MAX_CODE_WORDS-1:0] code;    // code word 1 is zero on a 72-bit array
+  } ecc_event_t;
+
+  typedef enum logic [1:0] {
+    INJECT_OFF    = 2'd0,
+    INJECT_ONCE   = 2'd1,  // next write only
+    INJECT_ALWAYS = 2'd2
+  } inject_mode_e;
+
+  // Injection word (SET_ECC word 1 and READ_ECC word 3)
+  typedef struct packed {
+    logic [1:0]                 reserved_high;
+    logic                       test;           // ECC-view test writes
+    logic                       functional;     // functional writes
+    inject_mode_e               mode;
+    logic                       reserved_mid;
+    logic                       valid1;
+    logic [ECC_COLUMN_BITS-1:0] column1;
+    logic [6:0]                 reserved_low;
+    logic                       valid0;
+    logic [ECC_COLUMN_BITS-1:0] column0;
+  } ecc_inject_t;
+
+  // SET_ECC payload word 0
+  typedef struct packed {
+    logic [ECC_COUNT_BITS-1:0] threshold;       // corrected-count alarm, 0 is off
+    logic [14:0]               reserved;
+    logic                      log_functional;
+  } ecc_settings_t;
+
+  // READ_ECC payload word 0
+  typedef struct packed {
+    logic [7:0]                       reserved_high;
+    logic [3:0]                       max_entries;        // 0 reads the most allowed
+    logic [2:0]                       reserved_low;
+    logic                             acknowledge_valid;
+    logic [ECC_EVENT_NUMBER_BITS-1:0] acknowledge;
+  } ecc_read_t;
 
   // FAIL RECORDS
   localparam int FAIL_FIFO_DEPTH = 8;

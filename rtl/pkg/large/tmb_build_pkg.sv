@@ -14,6 +14,7 @@ package tmb_build_pkg;
   localparam int SLOT_DEPTH[SLOTS] = '{64, 64, 4096, 256};
   localparam int SLOT_ADDR_BITS[SLOTS] = '{6, 6, 12, 8};
   localparam int SLOT_WIDTH[SLOTS] = '{64, 64, 144, 16};
+  localparam bit SLOT_ECC[SLOTS] = '{1'b0, 1'b0, 1'b1, 1'b0};
   localparam int SLOT_LATENCY[SLOTS] = '{1, 1, 2, 1};
   localparam bit SLOT_RF[SLOTS] = '{1'b1, 1'b1, 1'b0, 1'b0};
   localparam int SLOT_RF_BANK[SLOTS] = '{0, 1, 0, 0};
