@@ -46,6 +46,7 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - width
      - read latency
      - register-file bank
+     - ecc
    * - large
      - 0
      - 1R1W
@@ -53,6 +54,7 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - 64
      - 1
      - 0
+     - no
    * - large
      - 1
      - 1R1W
@@ -60,6 +62,7 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - 64
      - 1
      - 1
+     - no
    * - large
      - 2
      - single
@@ -67,6 +70,7 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - 144
      - 2
      - no
+     - yes
    * - large
      - 3
      - single
@@ -74,6 +78,7 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - 16
      - 1
      - no
+     - no
    * - small
      - 0
      - 1R1W
@@ -81,6 +86,7 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - 32
      - 1
      - 0
+     - no
    * - small
      - 1
      - 1R1W
@@ -88,6 +94,7 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - 32
      - 1
      - 1
+     - no
    * - small
      - 2
      - single
@@ -95,12 +102,14 @@ arrays, as the lanes of a tile are identical. Array ``a`` is slot ``a mod 4`` of
      - 72
      - 2
      - no
+     - yes
    * - small
      - 3
      - 1R1W
      - 128
      - 16
      - 2
+     - no
      - no
 
 Depths are powers of two. Every array has two spare rows and two spare columns. The register file has
@@ -272,7 +281,16 @@ gives what a port does while the core is in reset, from the clock edge that Cloc
      - ``clk``
      - read data
      - functional read data, in the L-th clock after the read is presented, where L is the array's
-       read latency. It comes from the RAM's output through the column steering with no register
+       read latency. It comes from the RAM's output through the column steering with no register. An
+       ECC array returns its D corrected data bits from a register in the (L + 1)-th clock (see
+       ECC-protected arrays)
+   * - ``func_read_corrected``, ``func_read_uncorrectable``
+     - out
+     - A, A
+     - ``clk``
+     - read data
+     - with the data of an ECC array, some code word was corrected, and some code word is
+       uncorrectable. Both 0 for arrays without ECC
    * - ``func_write``, ``func_write_addr``, ``func_write_data``
      - in
      - A, A x 12, A x 144
@@ -330,6 +348,12 @@ gives what a port does while the core is in reset, from the clock edge that Cloc
      - 0
      - registers, levels two clocks behind the arrays: some array is DONE, and some array has had a
        failing read since its last START or CLEAR_STATUS
+   * - ``irq_ecc``
+     - out
+     - 1
+     - ``clk``
+     - 0
+     - register, high two clocks after some node's ECC alarm is high (see ECC-protected arrays)
 
 Functional accesses use the array's repaired view (below), so a repaired array behaves as a good one.
 Each array contains a main RAM of depth x (W+2) bits and a spare-row RAM of 2 x (W+2) bits, where W is
@@ -767,6 +791,27 @@ Commands
      - exactly one
      - 2
      - 2
+   * - 0x28
+     - SET_ECC
+     - node
+     - yes
+     - at least one
+     - 2
+     - 2
+   * - 0x29
+     - CLEAR_ECC
+     - node
+     - yes
+     - at least one
+     - 0
+     - 2
+   * - 0x2A
+     - READ_ECC
+     - node
+     - no
+     - exactly one
+     - 1
+     - 6 + 2 per entry
    * - 0x30
      - SCAN_CONFIG
      - node
@@ -883,7 +928,7 @@ Commands
 The payload limit that the header check applies is the largest count in the table (for example 17 for
 CONFIG_ALG, 13 for SET_BP, and 16 for SET_RANKS in both builds). At its target, a payload whose length
 differs from the one the command needs (START 2, SET_BP 13 with data compare and 3 without, CLEAR_BP 1,
-READ_FAIL 1, WRITE_REPAIR 2, CONFIG_ALG n + 1, SCAN_CONFIG 2, SET_IDLE 2, SET_BUDGET 1), a reserved bit
+READ_FAIL 1, WRITE_REPAIR 2, SET_ECC 2, CLEAR_ECC 0, READ_ECC 1, CONFIG_ALG n + 1, SCAN_CONFIG 2, SET_IDLE 2, SET_BUDGET 1), a reserved bit
 that is set, an operation kind of 3, a background code above 4 or a capture pulse count of zero is
 PARAM_ERROR. A node checks the state first, then the parameters, then the budget, and answers with the
 first failure.
@@ -1014,7 +1059,10 @@ START
      - 5:3
      - background: 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe, 4 programmed word
    * - 0
-     - 31:6
+     - 6
+     - ECC view (ECC arrays only, with bit 1 clear)
+   * - 0
+     - 31:7
      - zero
    * - 1
      - 31:0
@@ -1022,7 +1070,8 @@ START
 
 Background bit b of row r is 0 (solid), (r XOR b) AND 1 (checkerboard), r AND 1 (row stripe),
 b AND 1 (column stripe), or word bit (b mod 32). In the raw view b counts physical columns 0 to W+1
-(the spare columns are W and W+1), and in the repaired view logical columns 0 to W-1.
+(the spare columns are W and W+1), in the repaired view logical columns 0 to W-1, and in the ECC view
+data bits 0 to D-1.
 
 START is refused with STATE_ERROR unless every masked array is IDLE or DONE. It is refused with
 PARAM_ERROR if no algorithm was configured, if the algorithm has a read-during-write operation and a
@@ -1147,6 +1196,12 @@ The response has a node word and five words per slot, slot 0 first.
      - 8
      - algorithm configured
    * - 0
+     - 9
+     - the node's ECC alarm
+   * - 0
+     - 10
+     - some ECC array of the node has a nonzero uncorrectable count
+   * - 0
      - 31:16
      - budget copy
    * - 1 + 5s
@@ -1158,6 +1213,9 @@ The response has a node word and five words per slot, slot 0 first.
    * - 1 + 5s
      - 4, 5, 6
      - diagnosis, raw view, stop on fail of the current run
+   * - 1 + 5s
+     - 7
+     - ECC view of the current run
    * - 1 + 5s
      - 10:8
      - stop cause: 0 none, 1 fail, 2 breakpoint 0, 3 breakpoint 1, 4 STOP command
@@ -1242,6 +1300,9 @@ after the acknowledge (bits 7:4) and the dropped count (bits 23:8). Then come n 
      - register-file bank: word 1 is valid. It is clear for a raw-view spare-row record, whose word 1
        is zero
    * - 0
+     - 15:12
+     - ECC view: results of code words 0 (13:12) and 1 (15:14), zero otherwise
+   * - 0
      - 11:0
      - logical row, or the spare row index for a raw-view spare row record
    * - 1
@@ -1250,7 +1311,8 @@ after the acknowledge (bits 7:4) and the dropped count (bits 23:8). Then come n 
    * - 2 .. 6
      - 31:0
      - syndrome (read XOR expected), physical bits in the raw view and logical bits in the repaired
-       view, least significant word first, zero above the width
+       view, least significant word first, zero above the width. The ECC view's layout is given under
+       ECC-protected arrays
 
 Records of one array are in issue order. In the raw view a read of main row 0 or 1 can produce two
 records in one cycle, the main row's first. The interleaving of different arrays' records is free,
@@ -1705,8 +1767,10 @@ responses by shifting words with in_valid 0.
      - some array has had a failing read since its last START or CLEAR_STATUS (as ``irq_fail``)
    * - 5
      - some array is DONE (as ``irq_done``)
-   * - 7:6
-     - zero
+   * - 6
+     - ECC alarm (as ``irq_ecc``)
+   * - 7
+     - some ECC array has a nonzero uncorrectable count
    * - 15:8
      - TAP port errors: the sum of the TAP port's ``crc_errors``, ``header_errors``, ``seq_errors``,
        ``duplicates``, ``addr_errors`` and ``timeouts``, saturating at 255
@@ -1747,6 +1811,297 @@ So a capture made soon after TCK restarts can show the status from before the st
 first 12 TCK cycles after ``rst_n`` falls can still show bits 2:0 as they were before the reset. A host
 that wants the present status lets 12 rising edges of TCK pass, in any states, before the capturing
 edge. No idle cycles are needed for a consistent capture.
+
+ECC-protected arrays
+--------------------
+
+An array slot can be ECC-protected (column ``ecc`` of Array slots). An ECC array stores code words of
+a (72,64) Hsiao SECDED code, W / 72 of them per row, so its stored width W is 72 or 144 and its
+functional data width D is 64 or 128. Slot 2 is the ECC slot in both builds. The stored width, depth,
+spares, repair register, weight, raw and repaired views and the redundancy analysis are those of any
+other array, because check bits are ordinary stored columns.
+
+Code
+~~~~
+
+Code word k of a row holds data bits 64k to 64k + 63 and its 8 check bits in stored (logical) columns
+72k to 72k + 71. Data bit 64k + i sits in stored column 72k + i, and check bit j in stored column
+72k + 64 + j. Each stored column has an 8-bit syndrome, given in the table below. Check bit j of a
+written code word is the XOR of the data bits whose column syndrome has bit j set, so a code word
+without error has a zero syndrome. The syndrome of a read code word is the XOR of the column
+syndromes of its stored columns that read 1, over all 72 columns.
+
+A decode gives each code word one of three results:
+
+.. list-table:: Decode results
+   :header-rows: 1
+
+   * - code
+     - result
+     - when
+     - data bits returned
+   * - 0
+     - none
+     - syndrome zero
+     - as read
+   * - 1
+     - corrected
+     - syndrome equal to the syndrome of one stored column
+     - as read, with that column's data bit inverted (no data bit changes for a check column)
+   * - 2
+     - uncorrectable
+     - any other syndrome
+     - as read
+
+Every error of one stored bit is corrected and every error of two bits in one code word is
+uncorrectable. Heavier errors can give any result.
+
+.. include:: ecc_code.rst
+
+Functional accesses
+~~~~~~~~~~~~~~~~~~~
+
+A functional write of an ECC array carries D data bits (``func_write_data`` bits D-1:0). The wrapper
+encodes them, applies any injection (below) and writes the W stored bits through the column steering
+in the clock in which the write is presented, as for every array. A functional read returns the D
+corrected data bits on ``func_read_data`` with ``func_read_corrected`` (some code word was corrected)
+and ``func_read_uncorrectable`` (some code word is uncorrectable) in the (L + 1)-th clock after the read
+is presented, where L is the array's read latency. All three come from a register that loads only when
+a read's data arrives, so they hold until the next functional read's data, with the conditions of
+Top-level ports. Data bits D to 143 are zero. Non-ECC arrays keep their latency and drive both flags 0.
+
+ECC is always on for functional accesses. Every other rule of Top-level ports holds with the latency
+L + 1. The outputs are zero in every clock in which ``test_active`` is high, a read presented within
+L + 1 clocks before it rises returns zero, and after it falls the outputs are not defined until the
+first functional read has returned. A read whose data is defined by those rules is decoded from the
+cells that the repair register selects, so rows and columns that a repair change adds hold data that the
+tile never wrote, and report real ECC errors until they are rewritten.
+
+ECC view
+~~~~~~~~
+
+START bit 6 selects the ECC view, which is the repaired view through the code. Writes store the code
+words of a D-bit background, where background bit b counts data bits 0 to D-1, with any injection.
+Reads are decoded, and a read fails when its corrected data differs from the expected D bits or any
+code word is uncorrectable. A corrected read is not a fail. The compare of an ECC-view read ends one
+clock later than in the other views. START with bit 6 on a non-ECC array, or with both bits 1 and 6
+set, is PARAM_ERROR. RUN_RA after an ECC-view run is refused with STATE_ERROR, as after every run that
+is not raw.
+
+An ECC-view fail record carries the data syndrome (corrected data XOR expected) in words 2 to 5,
+data bit b in bit b mod 32 of word 2 + b div 32, and zero above D. Word 6 holds the syndrome of code
+word 0 in bits 7:0 and of code word 1 in bits 15:8, and word 0 the result of code word 0 in bits 13:12
+and of code word 1 in bits 15:14. Those fields are zero in records of the other views, and code word 1's
+are zero on a 72-bit array. The failing reads, rows and columns of READ_STATUS count ECC-view fails, and
+the failing columns count the data syndrome bits. A data breakpoint compares the corrected data.
+
+Syndrome events
+~~~~~~~~~~~~~~~
+
+Every decoded read with a nonzero syndrome in some code word is one event: a functional read, or an
+ECC-view test read. Raw-view and repaired-view reads are not decoded. An event holds the array, the
+logical row (the address bits below the array's address width), whether a spare row served the read,
+the source (functional or test), and each code word's result and syndrome.
+
+A functional read gives no event when its array's repair register is written (WRITE_REPAIR, APPLY_RA,
+or a chain update of CHAIN_LOAD, FUSE_BOOT or boot, also one that writes the value it already holds) in
+any clock from the one in which the read is presented to the one in which its data appears at the port.
+Its data is not defined either (see Top-level ports). So a repair change never counts a false error.
+Reads presented from the first clock of a core reset until ``boot_done`` is high give no event, and
+neither does a read presented before a core reset whose data appears within it.
+
+An event is counted in the clock in which it reaches the node's log, at most 3 clocks after the read's
+data appears at the port or the ECC-view read's compare. A READ_ECC or READ_STATUS decoded 3 or more
+clocks after the data of a functional read appeared includes that read's event, and one decoded
+earlier may or may not.
+
+Counts and log
+~~~~~~~~~~~~~~
+
+Each ECC array keeps saturating 16-bit counts of corrected code words, of uncorrectable code words and
+of events not logged, and a first-uncorrectable register that holds the first event with an
+uncorrectable code word, either source, until CLEAR_ECC. Every event adds its code words to the counts,
+whether it is logged or not.
+
+Each node has one log of 8 entries, shared by its ECC arrays, and a one-event holding register per ECC
+array. A test event always goes to its holding register, and a functional event does only while
+functional logging is enabled (it is after a core reset). The holding registers move one event per
+clock into the log, in turn when several are full, so the order of one array's events is kept. An event
+that finds its holding register full, and the register not moving in that clock, is dropped and counted
+as not logged. Functional traffic is never stalled. Each entry is stamped as it enters the log with the
+node's 16-bit running event number, which starts at 0 after a core reset and counts logged entries
+modulo 65,536. CLEAR_ECC does not restart it.
+
+The node's ECC alarm is high while some ECC array of the node has a nonzero uncorrectable count, or a
+nonzero threshold and a corrected count at or above it. ``irq_ecc`` is a register, high two clocks
+after some node's alarm is high.
+
+Injection
+~~~~~~~~~
+
+Each ECC array has an injection setting: up to two stored-column positions (0 to W-1, before the column
+steering, so a position in a column replaced by a spare column lands in the spare column), a mode (off,
+next write, every write) and the writes it applies to (functional writes, ECC-view test writes or
+both). A write that the setting applies to has the stored bit of each valid position inverted after
+encoding. A next-write setting is taken by the first such write and is off from the next clock.
+Raw-view and repaired-view test writes, and functional writes ignored while ``test_active`` is high, are
+never injected. A core reset turns injection off in its first clock.
+
+ECC commands
+~~~~~~~~~~~~
+
+.. list-table:: ECC commands
+   :header-rows: 1
+
+   * - opcode
+     - name
+     - multicast
+     - slot mask
+     - payload words
+     - response payload words
+   * - 0x28
+     - SET_ECC
+     - yes
+     - at least one
+     - 2
+     - 2
+   * - 0x29
+     - CLEAR_ECC
+     - yes
+     - at least one
+     - 0
+     - 2
+   * - 0x2A
+     - READ_ECC
+     - no
+     - exactly one
+     - 1
+     - 6 + 2 per entry
+
+All three are accepted in every array state. Each is PARAM_ERROR when its slot mask names a non-ECC
+array, or its length differs from the table, or a reserved bit is set. SET_ECC and CLEAR_ECC answer with
+the flag and count words of Node commands.
+
+SET_ECC writes the node's functional logging enable and threshold, and the injection setting of every
+masked array, in the clock in which the node controller decodes it. It is also PARAM_ERROR for a mode
+of 3 or a position at or above W, whether or not its valid bit is set.
+
+.. list-table:: SET_ECC payload
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 0
+     - functional logging enable
+   * - 0
+     - 31:16
+     - corrected-count threshold, 0 for none
+   * - 1
+     - 7:0, 8
+     - position 0, valid
+   * - 1
+     - 23:16, 24
+     - position 1, valid
+   * - 1
+     - 27:26
+     - mode: 0 off, 1 next write, 2 every write
+   * - 1
+     - 28, 29
+     - applies to functional writes, to ECC-view test writes
+   * - 0, 1
+     - other bits
+     - zero
+
+CLEAR_ECC zeroes the counts and the first-uncorrectable register of every masked array, turns its
+injection off, empties its holding register and empties the node's log, entries of every array
+included. The logging enable and the threshold stay.
+
+READ_ECC returns one array's counts, first-uncorrectable register and injection, then up to 8 log
+entries of the node from the head. Its payload word 0 holds an acknowledge number in bits 15:0, its
+valid bit in bit 16 and the most entries to return in bits 23:20 (0 means 8, and above 8 is taken as 8).
+A valid acknowledge removes every entry from the head up to and including the entry with that number
+when an entry with that number is in the log, and removes nothing otherwise. The entries are then read
+from the new head and stay in the log. So a READ_ECC sent again, one whose response was lost, and one
+after a TAP reset never remove an entry that the host has not received. A host acknowledges the number
+of the last entry it holds.
+
+.. list-table:: READ_ECC response
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 3:0, 7:4
+     - entries returned n, entries left in the log after the acknowledge
+   * - 0
+     - 8
+     - functional logging enable
+   * - 0
+     - 31:16
+     - threshold
+   * - 1
+     - 15:0, 31:16
+     - corrected code words, uncorrectable code words
+   * - 2
+     - 15:0
+     - events not logged
+   * - 2
+     - 31:16
+     - number of the next logged entry
+   * - 3
+     - 31:0
+     - injection setting, as SET_ECC word 1. The mode reads 0 once a next-write setting is taken
+   * - 4, 5
+     -
+     - first-uncorrectable event as an entry, with word 4 bit 0 its valid bit and bits 15:1 zero. Zero
+       when not valid
+   * - 6 + 2i, 7 + 2i
+     -
+     - entry i
+
+.. list-table:: Log entry
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 15:0
+     - event number
+   * - 0
+     - 17:16
+     - slot
+   * - 0
+     - 18
+     - a spare row served the read
+   * - 0
+     - 19
+     - source: 0 functional, 1 test
+   * - 0
+     - 31:20
+     - logical row
+   * - 1
+     - 7:0, 9:8
+     - code word 0 syndrome, result
+   * - 1
+     - 23:16, 25:24
+     - code word 1 syndrome, result (zero on a 72-bit array)
+   * - 1
+     - other bits
+     - zero
+
+A READ_ECC takes every word in the clock in which the node controller decodes it.
+
+ECC state in resets
+~~~~~~~~~~~~~~~~~~~
+
+A core reset clears the counts, the first-uncorrectable registers, the holding registers, the log,
+the event number, the injection settings and the threshold, and enables functional logging. The
+encoder and decoder are datapath and keep working, so functional accesses go on in reset as for every
+array, with no event until boot is done. The TAP reset touches none of this.
 
 Where requests meet
 -------------------
@@ -1851,13 +2206,30 @@ Where requests meet
      - the transaction ends at once. A FUSE_PROGRAM cut off has no response, and the words whose
        transaction had not begun keep what they held. Boot's first read waits until ``fuse_busy`` is
        low
+   * - an event and CLEAR_ECC
+     - an event that reaches the log in the clock in which CLEAR_ECC is decoded is kept. It is
+       counted after the clear and enters the emptied log
+   * - READ_ECC and an event entering the log
+     - whether the READ_ECC returns an entry that enters the log in its decode clock is free
+   * - READ_ECC and an acknowledge number not in the log (removed earlier, or not yet logged)
+     - nothing is removed, and the response is OK
+   * - SET_ECC and a write in its decode clock
+     - the write uses the settings from before the SET_ECC. When it takes a next-write injection,
+       the setting that SET_ECC writes stands after that clock
+   * - SET_ECC lowering the threshold below a count already reached
+     - the node's alarm rises in the next clock, and ``irq_ecc`` two clocks later
+   * - a functional read of an ECC array and a write of its repair register
+     - the read gives no event, and its data is not defined (see ECC-protected arrays)
+   * - READ_ECC of one node from both ports
+     - executed in the order the node receives them, which is free. Both acknowledge entries of the one
+       log, so a host reads a node's log through one port only
 
 March C- cycle budget
 ---------------------
 
 March C- has six elements and ten operations per address, so it issues 10N operations. The time from
 the node controller accepting START to the array's DONE is 10N plus a fixed overhead that must not exceed
-32 cycles in either view.
+32 cycles in every view. The ECC view adds one clock to the compare.
 
 .. list-table:: Fixed overhead
    :header-rows: 1

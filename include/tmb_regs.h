@@ -75,6 +75,9 @@ enum tmb_opcode {
   TMB_OP_APPLY_RA = 0x22,
   TMB_OP_READ_REPAIR = 0x23,
   TMB_OP_WRITE_REPAIR = 0x24,
+  TMB_OP_SET_ECC = 0x28,
+  TMB_OP_CLEAR_ECC = 0x29,
+  TMB_OP_READ_ECC = 0x2A,
   TMB_OP_SCAN_CONFIG = 0x30,
   TMB_OP_SCAN_DATA = 0x31,
   TMB_OP_SCAN_READ = 0x32,
@@ -165,6 +168,7 @@ static inline uint32_t tmb_march_element(uint32_t order, uint32_t op_count, cons
 #define TMB_START_STOP_ON_FAIL (1u << 2)
 #define TMB_START_BACKGROUND_SHIFT 3
 #define TMB_START_BACKGROUND_MASK 0x7u
+#define TMB_START_ECC_VIEW (1u << 6)
 
 enum tmb_background {
   TMB_BG_SOLID = 0,
@@ -192,12 +196,15 @@ enum tmb_background {
 #define TMB_READ_STATUS_SLOT_WORDS 5u
 #define TMB_NODE_NUMBER_MASK 0xFFu
 #define TMB_NODE_CONFIGURED (1u << 8)
+#define TMB_NODE_ECC_ALARM (1u << 9)
+#define TMB_NODE_ECC_UNCORRECTABLE (1u << 10)
 #define TMB_NODE_BUDGET_SHIFT 16
 #define TMB_SLOT_STATE_MASK 7u
 #define TMB_SLOT_FAILED (1u << 3)
 #define TMB_SLOT_DIAGNOSIS (1u << 4)
 #define TMB_SLOT_RAW_VIEW (1u << 5)
 #define TMB_SLOT_STOP_ON_FAIL (1u << 6)
+#define TMB_SLOT_ECC_VIEW (1u << 7)
 #define TMB_SLOT_STOP_CAUSE_SHIFT 8
 #define TMB_SLOT_STOP_CAUSE_MASK 7u
 #define TMB_SLOT_OCCUPANCY_SHIFT 12
@@ -229,6 +236,11 @@ enum tmb_background {
 #define TMB_RECORD_VREG_MASK 0xFFu
 #define TMB_RECORD_VECTOR_ELEMENT_MASK 0xFFu
 #define TMB_RECORD_SYNDROME_WORD 2u
+#define TMB_RECORD_ECC_RESULT0_SHIFT 12 /* ECC view, word 0 */
+#define TMB_RECORD_ECC_RESULT1_SHIFT 14
+#define TMB_RECORD_ECC_RESULT_MASK 3u
+#define TMB_RECORD_ECC_SYNDROME_WORD 6u /* code word k in bits 8k+7:8k */
+#define TMB_RECORD_ECC_SYNDROME_MASK 0xFFu
 
 /* READ_FAIL payload and response word 0 */
 #define TMB_FAIL_ACK_MASK 0xFu
@@ -239,6 +251,50 @@ enum tmb_background {
 #define TMB_FAIL_LEFT_MASK 0xFu
 #define TMB_FAIL_DROPPED_SHIFT 8
 #define TMB_FAIL_DROPPED_MASK 0xFFFFu
+
+/* ECC */
+#define TMB_ECC_DATA_BITS 64u
+#define TMB_ECC_CHECK_BITS 8u
+#define TMB_ECC_CODE_BITS 72u
+enum tmb_ecc_result { TMB_ECC_NONE = 0, TMB_ECC_CORRECTED = 1, TMB_ECC_UNCORRECTABLE = 2 };
+enum tmb_inject_mode { TMB_INJECT_OFF = 0, TMB_INJECT_ONCE = 1, TMB_INJECT_ALWAYS = 2 };
+#define TMB_ECC_LOG_FUNCTIONAL (1u << 0) /* SET_ECC word 0 */
+#define TMB_ECC_THRESHOLD_SHIFT 16
+#define TMB_ECC_THRESHOLD_MASK 0xFFFFu
+#define TMB_INJECT_COLUMN0_SHIFT 0 /* SET_ECC word 1, READ_ECC word 3 */
+#define TMB_INJECT_VALID0 (1u << 8)
+#define TMB_INJECT_COLUMN1_SHIFT 16
+#define TMB_INJECT_VALID1 (1u << 24)
+#define TMB_INJECT_COLUMN_MASK 0xFFu
+#define TMB_INJECT_MODE_SHIFT 26
+#define TMB_INJECT_MODE_MASK 3u
+#define TMB_INJECT_FUNCTIONAL (1u << 28)
+#define TMB_INJECT_TEST (1u << 29)
+#define TMB_ECC_ACK_MASK 0xFFFFu /* READ_ECC payload word 0 */
+#define TMB_ECC_ACK_VALID (1u << 16)
+#define TMB_ECC_MAX_SHIFT 20
+#define TMB_ECC_MAX_MASK 0xFu /* 0 asks for 8 */
+#define TMB_ECC_LOG_DEPTH 8u
+#define TMB_ECC_HEAD_WORDS 6u /* READ_ECC response words ahead of the entries */
+#define TMB_ECC_ENTRY_WORDS 2u
+#define TMB_ECC_COUNT_MASK 0xFu /* response word 0: returned, then left at bit 4 */
+#define TMB_ECC_LEFT_SHIFT 4
+#define TMB_ECC_RESPONSE_LOGGING (1u << 8)
+#define TMB_ECC_COUNTER_MASK 0xFFFFu /* word 1: corrected, uncorrectable at bit 16 */
+#define TMB_ECC_UNCORRECTABLE_SHIFT 16
+#define TMB_ECC_NEXT_NUMBER_SHIFT 16 /* word 2, not logged in bits 15:0 */
+#define TMB_ECC_FIRST_VALID (1u << 0) /* word 4 */
+#define TMB_ECC_ENTRY_NUMBER_MASK 0xFFFFu /* entry word 0 */
+#define TMB_ECC_ENTRY_SLOT_SHIFT 16
+#define TMB_ECC_ENTRY_SLOT_MASK 3u
+#define TMB_ECC_ENTRY_SPARE (1u << 18)
+#define TMB_ECC_ENTRY_TEST (1u << 19)
+#define TMB_ECC_ENTRY_ROW_SHIFT 20
+#define TMB_ECC_ENTRY_ROW_MASK 0xFFFu
+#define TMB_ECC_ENTRY_CODE1_SHIFT 16 /* entry word 1: syndrome in 7:0, result in 9:8 of each */
+#define TMB_ECC_ENTRY_SYNDROME_MASK 0xFFu
+#define TMB_ECC_ENTRY_RESULT_SHIFT 8
+#define TMB_ECC_ENTRY_RESULT_MASK 3u
 
 /* REPAIR WORDS */
 #define TMB_REPAIR_ROW1_VALID (1u << 28)
@@ -345,6 +401,8 @@ enum tmb_counter {
 #define TMB_STATUS_RUNNING (1u << 3)
 #define TMB_STATUS_FAILED (1u << 4)
 #define TMB_STATUS_DONE (1u << 5)
+#define TMB_STATUS_ECC_ALARM (1u << 6)
+#define TMB_STATUS_ECC_UNCORRECTABLE (1u << 7)
 #define TMB_STATUS_ERRORS_SHIFT 8
 #define TMB_STATUS_RESPONSE_WORDS_SHIFT 16
 #define TMB_STATUS_COUNT_MASK 0xFFu
