@@ -12,3 +12,4 @@ rtl/if/tmb_fail_fb_if.sv
 rtl/if/tmb_fail_ctrl_if.sv
 rtl/if/tmb_wrap_ctrl_if.sv
 rtl/if/tmb_ecc_if.sv
+rtl/if/tmb_ecc_ctrl_if.sv

@@ -473,6 +473,13 @@ package tmb_pkg;
     logic                      log_functional;
   } ecc_settings_t;
 
+  // Log entry: the event as logged, with its slot and running number
+  typedef struct packed {
+    logic [ECC_EVENT_NUMBER_BITS-1:0] number;
+    logic [SLOT_BITS-1:0]             slot;
+    ecc_event_t                       event_data;
+  } ecc_entry_t;
+
   // READ_ECC payload word 0
   typedef struct packed {
     logic [7:0]                       reserved_high;
