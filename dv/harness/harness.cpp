@@ -83,7 +83,7 @@ extern "C" void tmb_harness_build(int nodes, int slots, int chains_per_node, int
 }
 
 extern "C" void tmb_harness_slot(int slot, int two_port, int depth, int addr_bits, int width,
-                                 int latency, int register_file, int rf_bank) {
+                                 int latency, int register_file, int rf_bank, int ecc) {
   if (slot < 0 || slot >= static_cast<int>(reported_build.slot.size())) return;
   tmb::SlotInfo& info = reported_build.slot[slot];
   info.two_port = two_port != 0;
@@ -93,6 +93,7 @@ extern "C" void tmb_harness_slot(int slot, int two_port, int depth, int addr_bit
   info.latency = latency;
   info.register_file = register_file != 0;
   info.rf_bank = rf_bank;
+  info.ecc = ecc != 0;
 }
 
 namespace tmb {
@@ -529,6 +530,12 @@ RowBits Harness::func_read_data(int array) const {
 
 bool Harness::test_active(int array) const { return get_bits(top_->test_active, array, 1); }
 
+bool Harness::func_read_corrected(int array) const { return get_bits(top_->func_read_corrected, array, 1); }
+
+bool Harness::func_read_uncorrectable(int array) const {
+  return get_bits(top_->func_read_uncorrectable, array, 1);
+}
+
 // FUSE MACRO MODEL
 extern "C" void tmb_fuse_flip(int word, int bit_index);
 extern "C" long long tmb_fuse_peek(int word);
@@ -596,6 +603,7 @@ bool Harness::boot_done() const { return top_->boot_done; }
 bool Harness::boot_error() const { return top_->boot_error; }
 bool Harness::irq_done() const { return top_->irq_done; }
 bool Harness::irq_fail() const { return top_->irq_fail; }
+bool Harness::irq_ecc() const { return top_->irq_ecc; }
 bool Harness::port_in_ready() const { return top_->port_in_ready; }
 
 // RAMS

@@ -30,6 +30,7 @@ struct SlotInfo {
   int latency = 0;
   bool register_file = false;
   int rf_bank = 0;
+  bool ecc = false;
 };
 
 struct BuildInfo {
@@ -174,12 +175,15 @@ class Harness {
   void func_write(int array, bool enable, uint32_t addr = 0, const RowBits& data = {});
   RowBits func_read_data(int array) const;
   bool test_active(int array) const;
+  bool func_read_corrected(int array) const;
+  bool func_read_uncorrectable(int array) const;
 
   // STATUS PINS
   bool boot_done() const;
   bool boot_error() const;
   bool irq_done() const;
   bool irq_fail() const;
+  bool irq_ecc() const;
   bool port_in_ready() const;
 
   // RAMS: node, slot, and main array or spare rows

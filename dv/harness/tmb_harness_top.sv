@@ -30,6 +30,8 @@ module tmb_harness_top
     input  logic [ARRAYS-1:0][     ROW_BITS-1:0] func_write_addr,
     input  logic [ARRAYS-1:0][MAX_DATA_BITS-1:0] func_write_data,
     output logic [ARRAYS-1:0]                    test_active,
+    output logic [ARRAYS-1:0]                    func_read_corrected,
+    output logic [ARRAYS-1:0]                    func_read_uncorrectable,
 
     // SCAN
     output logic [NODES-1:0]                      scan_clk,
@@ -48,7 +50,8 @@ module tmb_harness_top
     output logic boot_done,
     output logic boot_error,
     output logic irq_done,
-    output logic irq_fail
+    output logic irq_fail,
+    output logic irq_ecc
 );
 
   import "DPI-C" function void tmb_harness_build(
@@ -70,7 +73,8 @@ module tmb_harness_top
     input int width,
     input int latency,
     input int register_file,
-    input int rf_bank
+    input int rf_bank,
+    input int ecc
   );
 
   // BUILD CONSTANTS
@@ -79,8 +83,8 @@ module tmb_harness_top
                       RF_ELEMENTS, IDCODE_DEFAULT);
     for (int slot = 0; slot < SLOTS; slot++) begin
       tmb_harness_slot(slot, 32'(SLOT_TWO_PORT[slot]), SLOT_DEPTH[slot], SLOT_ADDR_BITS[slot],
-                       SLOT_WIDTH[slot], SLOT_LATENCY[slot], 32'(SLOT_RF[slot]),
-                       SLOT_RF_BANK[slot]);
+                       SLOT_WIDTH[slot], SLOT_LATENCY[slot], 32'(SLOT_RF[slot]), SLOT_RF_BANK[slot],
+                       32'(SLOT_ECC[slot]));
     end
   end
 
@@ -115,40 +119,43 @@ module tmb_harness_top
 
   // DEVICE UNDER TEST
   tmb_top u_top (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tck            (tck),
-      .trst_n         (trst_n),
-      .tms            (tms),
-      .tdi            (tdi),
-      .tdo            (tdo),
-      .tdo_enable     (tdo_enable),
-      .port_in_valid  (port_in_valid),
-      .port_in_ready  (port_in_ready),
-      .port_in_data   (port_in_data),
-      .port_out_valid (port_out_valid),
-      .port_out_ready (port_out_ready),
-      .port_out_data  (port_out_data),
-      .func_read      (func_read),
-      .func_read_addr (func_read_addr),
-      .func_read_data (func_read_data),
-      .func_write     (func_write),
-      .func_write_addr(func_write_addr),
-      .func_write_data(func_write_data),
-      .test_active    (test_active),
-      .scan_clk       (scan_clk),
-      .scan_enable    (scan_enable),
-      .scan_in        (scan_in),
-      .scan_out       (scan_out),
-      .fuse_clk       (fuse_clk),
-      .fuse_select    (fuse_select),
-      .fuse_data_out  (fuse_data_out),
-      .fuse_data_in   (fuse_model_data),
-      .fuse_busy      (fuse_model_busy),
-      .boot_done      (boot_done),
-      .boot_error     (boot_error),
-      .irq_done       (irq_done),
-      .irq_fail       (irq_fail)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tck                    (tck),
+      .trst_n                 (trst_n),
+      .tms                    (tms),
+      .tdi                    (tdi),
+      .tdo                    (tdo),
+      .tdo_enable             (tdo_enable),
+      .port_in_valid          (port_in_valid),
+      .port_in_ready          (port_in_ready),
+      .port_in_data           (port_in_data),
+      .port_out_valid         (port_out_valid),
+      .port_out_ready         (port_out_ready),
+      .port_out_data          (port_out_data),
+      .func_read              (func_read),
+      .func_read_addr         (func_read_addr),
+      .func_read_data         (func_read_data),
+      .func_write             (func_write),
+      .func_write_addr        (func_write_addr),
+      .func_write_data        (func_write_data),
+      .test_active            (test_active),
+      .func_read_corrected    (func_read_corrected),
+      .func_read_uncorrectable(func_read_uncorrectable),
+      .scan_clk               (scan_clk),
+      .scan_enable            (scan_enable),
+      .scan_in                (scan_in),
+      .scan_out               (scan_out),
+      .fuse_clk               (fuse_clk),
+      .fuse_select            (fuse_select),
+      .fuse_data_out          (fuse_data_out),
+      .fuse_data_in           (fuse_model_data),
+      .fuse_busy              (fuse_model_busy),
+      .boot_done              (boot_done),
+      .boot_error             (boot_error),
+      .irq_done               (irq_done),
+      .irq_fail               (irq_fail),
+      .irq_ecc                (irq_ecc)
   );
 
 endmodule

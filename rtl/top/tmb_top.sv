@@ -33,6 +33,8 @@ module tmb_top
     input  logic [ARRAYS-1:0][     ROW_BITS-1:0] func_write_addr,
     input  logic [ARRAYS-1:0][MAX_DATA_BITS-1:0] func_write_data,
     output logic [ARRAYS-1:0]                    test_active,
+    output logic [ARRAYS-1:0]                    func_read_corrected,
+    output logic [ARRAYS-1:0]                    func_read_uncorrectable,
 
     // SCAN
     output logic [NODES-1:0]                      scan_clk,
@@ -51,7 +53,8 @@ module tmb_top
     output logic boot_done,
     output logic boot_error,
     output logic irq_done,
-    output logic irq_fail
+    output logic irq_fail,
+    output logic irq_ecc
 );
 
   localparam int ERROR_SUM_BITS = COUNTER_BITS + 3;
@@ -418,6 +421,11 @@ module tmb_top
       .stale_drops      (stale_drops),
       .tap_words_waiting(tap_words_waiting)
   );
+
+  // ECC (placeholder until the nodes report)
+  assign func_read_corrected = '0;
+  assign func_read_uncorrectable = '0;
+  assign irq_ecc = 1'b0;
 
   // STATUS
   logic [ERROR_SUM_BITS-1:0] tap_error_sum;
