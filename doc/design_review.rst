@@ -222,3 +222,66 @@ Second review
      - serious
      - A duplicate needs a packet accepted since the port's last reset.
      - the framer bench and ``seq_after_reset``
+
+ECC addition review
+-------------------
+
+The plan for ECC-protected arrays and syndrome logging was reviewed in the same way before its RTL was
+written, by reviewers who had only the requirements and that plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E1
+     - A functional write of 128 data bits to slot 2 passes the encoder, the injection flip and a 144-to-1
+       spare-column select into the RAM in one clock, behind the port's input delay. Registering the
+       write alone would put it on the single-port RAM a clock late, where it meets the next clock's
+       read.
+     - serious
+     - The spare-column selects of data columns run beside the encoder, and check columns join at a
+       last two-way select. If the path still misses, the whole functional request of an ECC array is
+       registered, never the write alone.
+     - ``make synth-large`` and ``make synth-small`` time the functional write inputs at their input
+       delay. ``ecc_write_read_next_clock`` writes and reads one row in consecutive clocks
+   * - E2
+     - A TAP reset hits a READ_ECC that acknowledges 8 entries. The resend after the reset starts at
+       sequence 0, so the host cannot tell whether it ran, and identical events of a row with one stuck
+       bit have no key. The host loses or counts twice.
+     - serious
+     - Each log entry carries a running event number of its node, and the acknowledge removes entries up
+       to a given number, so a repeated or stale acknowledge removes nothing new.
+     - ``ecc_read_resend``
+   * - E3
+     - The planned proof that no error gives a zero syndrome is false, because every code word of weight
+       four or more is such an error.
+     - minor
+     - The property covers errors of weight one and two.
+     - the code's proof in ``make formal``
+   * - E4
+     - FUSE_BOOT, CHAIN_LOAD or APPLY_RA adds a spare row under functional reads. Reads in flight across
+       the change are decoded and counted, raise ``irq_ecc`` and fill the first-uncorrectable register
+       with a false error that hides the first real one.
+     - minor
+     - A read in flight across a write of its array's repair register gives no event. Rows and columns
+       that a change adds report real errors until rewritten, as the specification states.
+     - ``ecc_repair_change``
+   * - E5
+     - SET_ECC arms a new next-write injection in the clock in which a write takes the old one. The
+       disarm and the new setting write the same state, and the host cannot see which won.
+     - minor
+     - SET_ECC's new value stands, and READ_ECC returns the injection setting.
+     - ``ecc_set_during_write``
+   * - E6
+     - With slot 2 ECC in both builds, no build has a plain single-port latency-2 array, and ECC exists
+       only on single-port latency-2 slots.
+     - minor
+     - Both builds keep slot 2 as ECC, because layout runs on the small build and must contain the code,
+       and the large build's big array is the product's. The slice testbench runs the two missing shapes.
+     - the slice bench's ECC 1R1W latency-1 array of width 72 and plain single-port latency-2 array of
+       width 144

@@ -2014,8 +2014,8 @@ of 3 or a position at or above W, whether or not its valid bit is set.
      - other bits
      - zero
 
-CLEAR_ECC zeroes the counts and the first-uncorrectable register of every masked array, turns its
-injection off, empties its holding register and empties the node's log, entries of every array
+CLEAR_ECC zeroes the counts and the first-uncorrectable register of every masked array, zeroes its
+injection setting (positions included), empties its holding register and empties the node's log, entries of every array
 included. The logging enable and the threshold stay.
 
 READ_ECC returns one array's counts, first-uncorrectable register and injection, then up to 8 log
@@ -2216,6 +2216,8 @@ Where requests meet
    * - SET_ECC and a write in its decode clock
      - the write uses the settings from before the SET_ECC. When it takes a next-write injection,
        the setting that SET_ECC writes stands after that clock
+   * - SET_ECC and an event in its decode clock
+     - the event is logged or not by the functional logging enable from before the SET_ECC
    * - SET_ECC lowering the threshold below a count already reached
      - the node's alarm rises in the next clock, and ``irq_ecc`` two clocks later
    * - a functional read of an ECC array and a write of its repair register

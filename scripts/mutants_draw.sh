@@ -8,6 +8,8 @@ count=${1:-30}
 seed=${MUTANT_SEED:-tetrad-mbist}
 # Folders under rtl/ to draw from, all when empty
 folders=${MUTANT_FOLDERS:-}
+# When set, only lines added or changed since this commit are drawn
+since=${MUTANT_SINCE:-}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -71,6 +73,21 @@ git ls-files 'rtl/*.sv' | grep -v -E '^rtl/(pkg|if|sva|top)/' | while read -r fi
     grep -v -E '\$(error|fatal|display)' |
     sed "s|^|$file:|" || true
 done >"$work/candidates"
+
+if [ -n "$since" ]; then
+  # Line numbers of the added side of every hunk, as file:line
+  git diff -U0 "$since" -- 'rtl/*.sv' | awk '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ {
+      split($3, added, ",")
+      first = substr(added[1], 2)
+      lines = (added[2] == "") ? 1 : added[2]
+      for (n = 0; n < lines; n++) print file ":" first + n
+    }' | sort -u >"$work/changed"
+  awk -F: 'NR == FNR { keep[$1 ":" $2] = 1; next } keep[$1 ":" $2]' "$work/changed" "$work/candidates" \
+    >"$work/candidates.changed"
+  mv "$work/candidates.changed" "$work/candidates"
+fi
 
 grep -E "if \(|case \(|state|valid|ready|grant|credit|busy|stop|halt" "$work/candidates" >"$work/control" || true
 grep -v -E "if \(|case \(|state|valid|ready|grant|credit|busy|stop|halt" "$work/candidates" >"$work/data" || true
