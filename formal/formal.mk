@@ -34,7 +34,8 @@ FORMAL_PROOFS := \
 	ring_router:stalls \
 	ring_router:stalls_reach \
 	ring_router:progress \
-	ring_router:progress_reach
+	ring_router:progress_reach \
+	ecc:code
 
 FORMAL_LONG_PROOFS := \
 	ring_router:tails_deep \
