@@ -50,7 +50,7 @@ ASAP7_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
   asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
 GATE_NETLIST := $(BUILD)/synth/small/tmb_top.v
 
-.PHONY: sim-checkers sim-checkers-ci gate-small gate-small-test gate-small-reset check-poppy
+.PHONY: sim-checkers sim-checkers-ci sim-ecc-props gate-small gate-small-test gate-small-reset check-poppy
 
 check-poppy:
 	@command -v $(POPPY) >/dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
@@ -75,6 +75,19 @@ $(POPPY_BUILD)/checkers-small/Vtmb_harness_top: $(TOP_DEPENDS) dv/tmb_dv_small.f
 	  -Mdir $(POPPY_BUILD)/checkers-small -f dv/tmb_dv_small.f dv/harness/tmb_harness_top.sv \
 	  dv/harness/tmb_chain_damage.sv $(POPPY_HARNESS_SOURCES) > $(POPPY_BUILD)/checkers-small.log 2>&1 \
 	  || { tail -n 30 $(POPPY_BUILD)/checkers-small.log; exit 1; }
+
+# Concurrent form of the ECC code proof, every column pair with fixed and random data words
+ECC_PROPS_FILES := rtl/pkg/tmb_pkg.sv rtl/pkg/tmb_ecc_pkg.sv rtl/array/tmb_ecc_encode.sv \
+  rtl/array/tmb_ecc_decode.sv formal/tmb_ecc_props.sv formal/tmb_ecc_props_tb.sv
+ECC_PROPS_SEED ?= 1
+
+sim-ecc-props: | check-poppy
+	mkdir -p $(POPPY_BUILD)
+	$(POPPY) sim --timescale 1ns/1ps --top tmb_ecc_props_tb --seed $(ECC_PROPS_SEED) $(ECC_PROPS_FILES) \
+	  > $(POPPY_BUILD)/ecc-props.log 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] || ! grep "^ecc props: " $(POPPY_BUILD)/ecc-props.log; then \
+	    head -n 20 $(POPPY_BUILD)/ecc-props.log; echo "sim-ecc-props: failed (exit $$status)"; exit 1; \
+	  fi
 
 # GATE LEVEL
 # The small build's netlist from make synth-small, with the platform's RVT cell models and the
