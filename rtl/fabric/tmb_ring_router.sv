@@ -117,6 +117,7 @@ module tmb_ring_router
   localparam logic [1:0] WORD_COMMAND = 2'd1;
   localparam logic [1:0] WORD_PAYLOAD = 2'd2;
 
+  // Only the routing fields and the opcode of the forwarded word are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   route_t forward_route;
   command_t forward_command;
