@@ -6,7 +6,8 @@ leaves a framer from a packet that failed a check, loss, duplication and order i
 asynchronous FIFO and the fail slot, one merged answer per multicast, the ring router's credits, the
 order of its passing responses and of the command words it delivers and forwards, the time a passing
 response word can be held, and the power budget and the grant wait under every order of requests,
-releases and budget writes. Each proof runs under SymbiYosys on the unit's RTL, unchanged, inside a
+releases and budget writes. For the ECC code we prove that every error of one stored bit is corrected
+and every error of two is flagged, for every data word. Each proof runs under SymbiYosys on the unit's RTL, unchanged, inside a
 small wrapper in ``formal/`` that drives every input freely, holds reset on the first clock and states
 the properties as immediate assertions. The bound checkers hold the same properties as concurrent
 assertions, so simulation checks them too (see Simulation below).
@@ -99,6 +100,19 @@ Method
   ``async_fifo:clear_reach``, because the solver spends most of its time showing that the earlier
   steps cannot reach them. A trace found there still starts at reset. The steps before the set step
   are not searched, so the step reported is the shortest only from the set step on.
+- The ECC proof feeds tmb_ecc_encode into three copies of tmb_ecc_decode. One reads the code word
+  as written, one with a stored column inverted, and one with two columns inverted. The data word
+  and both column numbers are free inputs, and the units hold no state, so one step covers every
+  data word and every error of weight one or two, and the proof is complete. The wrapper holds the
+  72 column syndromes as the specification's code table gives them, and computes the expected check
+  bits and syndromes from them by the specification's rule. A wrong entry in the design's table
+  then fails the proof even where the code would still correct and detect.
+- The expected syndrome of a double error is computed by the rule over the error pattern, as the
+  parity of the masked columns per check bit, in the same form as the decoder. Stated as the XOR of
+  the two columns' table entries, the same property was still open after 120 s in bitwuzla, most
+  likely because the solver then has to cancel the data bits between XOR networks of different
+  shape. Bitwuzla checks the step in about 5 s and yices in 77 s, and ABC's engines take no design
+  without registers, so the proof runs bitwuzla.
 - A full proof needs an invariant that induction can close. Where the solver does not find one by
   itself, the wrapper states it as extra assertions, which are proved with the properties, so they
   add no assumption. The async FIFO wrapper states that each side's copies of the other side's
@@ -155,6 +169,15 @@ Proofs
        leave.
      - smtbmc yices, cover
      - cover, 13 clocks
+   * - ``ecc:code``
+     - tmb_ecc_encode feeding three tmb_ecc_decode (one code word)
+     - For every data word, the check bits follow the specification's table. Without error the
+       result is none, the syndrome zero and the data unchanged. An error in any one of the 72
+       stored columns is corrected, with the written data and that column's syndrome. An error in
+       any two columns is uncorrectable, with the syndrome of the two columns and the data as read.
+       No error of weight one or two gives a zero syndrome.
+     - smtbmc bitwuzla, k-induction
+     - full (no state, one step)
    * - ``merge:check``
      - tmb_merge (small build)
      - The tracked multicast is answered once, never before its last part, with every part merged.
@@ -383,6 +406,13 @@ in step 14 after 1,800 s, where it had passed depth 16 in 704 s on a lighter mac
 ``ring_router:tails_deep`` was still in step 19 after 3,600 s, where it had passed depth 20 in 1,348
 s. The other seven passed. ``async_fifo:clear_handshake`` is in neither list and was not run.
 
+With ``ecc:code`` the CI list holds 29 proofs. One run of ``make formal FORMAL_JOBS=2`` on the shared
+8-core machine, with a load average between 4 and 10 from other jobs, passed all 29 in 186 s of wall
+time for the target. Summed over the proofs, it took 362 s of wall time and 328 s of processor time.
+``ecc:code`` took 13 s of wall time and 17 s of processor time, more than its wall time because the
+base case and the induction step run side by side. The table below gives that run's figures for
+``ecc:code`` only.
+
 .. list-table::
    :header-rows: 1
 
@@ -391,6 +421,11 @@ s. The other seven passed. ``async_fifo:clear_handshake`` is in neither list and
      - Result
      - Wall
      - Processor
+   * - ``ecc:code``
+     - CI
+     - proved (run of the 29-proof list)
+     - 13 s
+     - 17 s
    * - ``fifo:fifo``
      - CI
      - proved
@@ -607,6 +642,11 @@ and each failed as it must:
   step 7).
 - The CRC proof's bit-serial polynomial with its lowest bit set (``framer:crc`` found a
   counterexample at step 1).
+- tmb_ecc_pkg with one bit of column 10 flipped (``8'h23`` to ``8'h27``), tmb_ecc_decode returning
+  the data bits uncorrected, and tmb_ecc_decode calling every nonzero syndrome corrected.
+  ``ecc:code`` found a counterexample at step 0 for each within 2 s, on the check bits, the data of
+  a single error and the result of a double error. The simulator's run of the same properties
+  (``make sim-ecc-props``) failed on each of the three copies as well.
 
 In simulation, the framer bench with a payload bit flipped on its way into the packet store stopped
 on the framer checker's word-for-word assertion, and the router bench with the forwarding fault
@@ -730,7 +770,13 @@ Simulation
 ----------
 
 Every property of a proof is also a concurrent assertion in the unit's bound checker, except the CRC
-form equality, which is about two functions and not about the design. The router's scan tail order
+form equality, which is about two functions and not about the design, and the ECC code properties.
+These need the written word beside the decoded one, so their concurrent form stays in the proof's
+wrapper, compiled when ``FORMAL`` is not defined. ``formal/tmb_ecc_props_tb.sv`` drives the wrapper
+with every ordered pair of stored columns (an equal pair gives a single error only) and four data
+words for each pair (all zeros, all ones and two random words), 20,736 words in all. ``make
+sim-ecc-props`` runs it in the simulator outside CI and fails on a failed assertion or a missing
+closing line. The router's scan tail order
 is asserted in the router checker.
 The fail FIFO's order is checked by the fail capture checker's own record queue. The checkers keep
 their own models where a property needs one:
