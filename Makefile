@@ -111,7 +111,10 @@ coverage-report:
 include formal/formal.mk
 
 # PROTOCOL MODELS
+# Rumur comes from the distribution's package, installed here when missing, as CI installs its own
 model:
+	@dpkg -s rumur >/dev/null 2>&1 || { apt-get update -qq && \
+	  DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
 	$(MAKE) -C model BUILD_DIR=$(BUILD)/protocol
 
 clean:

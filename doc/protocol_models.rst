@@ -17,7 +17,9 @@ have no top-level test yet, as the table of directed tests shows.
 Running the models
 ------------------
 
-``make model`` translates each model with Rumur (one thread, a state with
+``make model`` first installs Rumur from the distribution's package
+(``rumur``) when it is missing, in the same way as CI installs its own
+packages. It then translates each model with Rumur (one thread, a state with
 no enabled rule is a deadlock), compiles the verifier with ``cc -O2 -mcx16``
 and runs it with a limit of 300 s. The generated C, the verifiers and their
 logs go to ``build/protocol``. The models run outside CI. A run passes only when the verifier
@@ -32,8 +34,8 @@ model with each constant flipped and passes only if that copy reports its
 counterexample, so the check that catches the rejected rule is shown to work
 on every run.
 
-Results of ``make model`` on the current model files, with single-threaded
-verifiers:
+Results of ``make model`` on the current model files, with Rumur 2025.02.02
+and single-threaded verifiers:
 
 .. list-table::
    :header-rows: 1
@@ -46,17 +48,17 @@ verifiers:
    * - ring
      - 4,477,587
      - 27,413,040
-     - 245 s
+     - 167 s
      - no error, all 17 cover points hit
    * - pipeline
      - 902,427
      - 4,285,015
-     - 76 s
+     - 48 s
      - no error, all 8 cover points hit
    * - ring, ``SCAN_TAIL_RETURN`` false
      - 9,115
      - 34,210
-     - 1 s
+     - under 1 s
      - capture strobe precedes a scan load (expected)
    * - ring, ``CAPTURE_TAG`` false
      - 87,404
@@ -71,12 +73,15 @@ verifiers:
    * - pipeline, ``RETRY_KEEPS_ACK`` false
      - 14,223
      - 62,069
-     - 1 s
+     - under 1 s
      - fail record lost, duplicated or out of order (expected)
 
-The run shared two cores with a top-level test list. The ring check has
-taken up to 279 s on a loaded machine, so it keeps little margin under its
-300 s limit.
+The whole target took 248 s, translation and compilation included, on a
+shared 8-core machine with other jobs running. The state and rule counts are
+the same as in earlier runs, which took 245 s for the ring check while the
+run shared two cores with a top-level test list, and up to 279 s on a loaded
+machine. So the ring check keeps little margin under its 300 s limit when
+the machine is busy.
 
 Ring model
 ----------
