@@ -2,14 +2,18 @@
 module tmb_compare
   import tmb_pkg::*;
 #(
-    parameter int WIDTH     = 16,
-    parameter int ADDR_BITS = 6
+    parameter  int WIDTH      = 16,
+    parameter  int ADDR_BITS  = 6,
+    parameter  bit ECC        = 1'b0,
+    localparam int CODE_WORDS = ECC ? WIDTH / ECC_CODE_BITS : 1,
+    localparam int DATA_BITS  = ECC ? CODE_WORDS * ECC_DATA_BITS : WIDTH
 ) (
     input logic clk,
     input logic rst,
 
     // RUN SETTINGS
     input logic        raw_view,
+    input logic        ecc_view,
     input background_e background,
     input word_t       background_word,
 
@@ -26,6 +30,10 @@ module tmb_compare
     input logic [        WIDTH+1:0] main_data,
     input logic [        WIDTH+1:0] spare_data,
     input logic [        WIDTH-1:0] logical_data,
+
+    // ECC-VIEW READ, ONE CLOCK AFTER ITS DATA
+    input logic             [     DATA_BITS-1:0] decoded_data,
+    input ecc_code_status_t [MAX_CODE_WORDS-1:0] decoded_status,
 
     output logic           busy,
            tmb_cmp_if.wrap cmp
@@ -50,6 +58,25 @@ module tmb_compare
       expect_background <= background;
       expect_word       <= background_word;
     end
+  end
+
+  logic view_ecc;
+
+  if (ECC) begin : g_ecc_setting
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        view_ecc <= 1'b0;
+      end else begin
+        view_ecc <= ecc_view;
+      end
+    end
+  end else begin : g_plain_setting
+    assign view_ecc = 1'b0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_ecc;
+    assign unused_ecc = ^{ecc_view, decoded_data, decoded_status};
+    // verilator lint_on UNUSEDSIGNAL
   end
 
   // EXPECTED DATA
@@ -78,9 +105,22 @@ module tmb_compare
   logic [    PHYS_BITS-1:0] xor_spare;
   logic [        WIDTH-1:0] xor_data;
   logic [    PHYS_BITS-1:0] compare_word;
+  logic [        WIDTH-1:0] read_word;
 
-  // The repaired view compares the steered logical bits, the raw view every physical column
-  assign compare_word = view_raw ? main_data : {2'b00, logical_data};
+  // The repaired view compares the steered logical bits, the raw view every physical column and
+  // the ECC view the corrected data bits
+  always_comb begin
+    if (view_ecc) begin
+      compare_word = PHYS_BITS'(decoded_data);
+      read_word    = WIDTH'(decoded_data);
+    end else if (view_raw) begin
+      compare_word = main_data;
+      read_word    = main_data[WIDTH-1:0];
+    end else begin
+      compare_word = {2'b00, logical_data};
+      read_word    = logical_data;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -101,8 +141,43 @@ module tmb_compare
       xor_spare_valid <= spare_valid && view_raw;
       xor_main        <= compare_word ^ expected;
       xor_spare       <= spare_data ^ expected;
-      xor_data        <= view_raw ? main_data[WIDTH-1:0] : logical_data;
+      xor_data        <= read_word;
     end
+  end
+
+  // ECC-VIEW CODE WORDS
+  // An uncorrectable code word fails the read even when its data bits match
+  logic xor_uncorrectable;
+
+  if (ECC) begin : g_ecc_result
+    logic                                  decoded_uncorrectable;
+    ecc_code_status_t [MAX_CODE_WORDS-1:0] xor_code;
+
+    always_comb begin
+      decoded_uncorrectable = 1'b0;
+      for (int k = 0; k < MAX_CODE_WORDS; k++) begin
+        decoded_uncorrectable = decoded_uncorrectable ||
+            decoded_status[k].result == ECC_UNCORRECTABLE;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_valid) begin
+        xor_uncorrectable <= view_ecc && decoded_uncorrectable;
+        xor_code          <= view_ecc ? decoded_status : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (xor_valid) begin
+        cmp.ecc_view <= view_ecc;
+        cmp.ecc_code <= xor_code;
+      end
+    end
+  end else begin : g_plain_result
+    assign xor_uncorrectable = 1'b0;
+    assign cmp.ecc_view      = 1'b0;
+    assign cmp.ecc_code      = '0;
   end
 
   // MASK AND REDUCE STAGE
@@ -110,8 +185,9 @@ module tmb_compare
   logic [PHYS_BITS-1:0] main_syndrome;
   logic [PHYS_BITS-1:0] spare_syndrome;
 
-  assign valid_mask     = view_raw ? '1 : {2'b00, {WIDTH{1'b1}}};
-  assign main_syndrome  = xor_main & valid_mask;
+  assign valid_mask = view_raw ? '1 :
+      view_ecc ? PHYS_BITS'({DATA_BITS{1'b1}}) : {2'b00, {WIDTH{1'b1}}};
+  assign main_syndrome = xor_main & valid_mask;
   assign spare_syndrome = xor_spare_valid ? xor_spare : '0;
 
   always_ff @(posedge clk) begin
@@ -130,7 +206,7 @@ module tmb_compare
       cmp.spare_hit      <= xor_spare_hit;
       cmp.last           <= xor_last;
       cmp.bp_pending     <= xor_bp_pending;
-      cmp.main_fail      <= |main_syndrome;
+      cmp.main_fail      <= |main_syndrome || xor_uncorrectable;
       cmp.main_syndrome  <= MAX_PHYS_BITS'(main_syndrome);
       cmp.spare_valid    <= xor_spare_valid;
       cmp.spare_fail     <= |spare_syndrome;

@@ -6,7 +6,8 @@ module tmb_mem_wrap
     parameter int DEPTH     = 64,
     parameter int ADDR_BITS = 6,
     parameter int WIDTH     = 16,
-    parameter int LATENCY   = 1
+    parameter int LATENCY   = 1,
+    parameter bit ECC       = 1'b0
 ) (
     input logic clk,
     input logic rst,
@@ -15,6 +16,7 @@ module tmb_mem_wrap
     tmb_test_if.wrap      test,
     tmb_cmp_if.wrap       cmp,
     tmb_wrap_ctrl_if.wrap ctrl,
+    tmb_ecc_if.wrap       ecc,
 
     // REPAIR CHAIN SEGMENT
     input  logic chain_shift,
@@ -30,6 +32,8 @@ module tmb_mem_wrap
     input  logic [     ROW_BITS-1:0] func_read_addr,
     // verilator lint_on UNUSEDSIGNAL
     output logic [MAX_DATA_BITS-1:0] func_read_data,
+    output logic                     func_read_corrected,
+    output logic                     func_read_uncorrectable,
     input  logic                     func_write,
     // verilator lint_off UNUSEDSIGNAL
     input  logic [     ROW_BITS-1:0] func_write_addr,
@@ -39,6 +43,8 @@ module tmb_mem_wrap
 );
 
   localparam int PHYS_BITS = WIDTH + 2;
+  localparam int CODE_WORDS = ECC ? WIDTH / ECC_CODE_BITS : 1;
+  localparam int DATA_BITS = ECC ? CODE_WORDS * ECC_DATA_BITS : WIDTH;
 
   typedef logic [ADDR_BITS-1:0] addr_t;
   typedef logic [PHYS_BITS-1:0] phys_t;
@@ -49,6 +55,10 @@ module tmb_mem_wrap
   end
   if (WIDTH < 1 || WIDTH > MAX_DATA_BITS || LATENCY < 1 || LATENCY > 2) begin : g_bad_shape
     $error("tmb_mem_wrap: WIDTH or LATENCY out of range");
+  end
+  if (ECC && (WIDTH != CODE_WORDS * ECC_CODE_BITS || CODE_WORDS > MAX_CODE_WORDS))
+  begin : g_bad_code
+    $error("tmb_mem_wrap: an ECC array is 72 or 144 bits wide");
   end
 
   // REPAIR REGISTER AND CHAIN SEGMENT
@@ -150,6 +160,21 @@ module tmb_mem_wrap
     end
   end
 
+  // A copy of the ECC-view setting, kept like the background
+  logic view_ecc;
+
+  if (ECC) begin : g_ecc_setting
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        view_ecc <= 1'b0;
+      end else begin
+        view_ecc <= test.ecc_view;
+      end
+    end
+  end else begin : g_plain_setting
+    assign view_ecc = 1'b0;
+  end
+
   // WRITE PATTERN
   phys_t test_pattern;
 
@@ -177,12 +202,20 @@ module tmb_mem_wrap
   assign write_request = request_valid ? request_write : func_write && !active;
   assign read_addr     = request_valid ? request.row : func_read_addr[ADDR_BITS-1:0];
   assign write_addr    = request_valid ? request.row : func_write_addr[ADDR_BITS-1:0];
-  assign logical_write = request_valid ? test_pattern[WIDTH-1:0] : func_write_data[WIDTH-1:0];
+
+  // The functional data of an ECC array goes through the encoder, so only test patterns take the
+  // plain steering there
+  if (ECC) begin : g_ecc_select
+    assign logical_write = test_pattern[WIDTH-1:0];
+  end else begin : g_plain_select
+    assign logical_write = request_valid ? test_pattern[WIDTH-1:0] : func_write_data[WIDTH-1:0];
+  end
 
   // A single-port array takes the write when both requests meet
-  assign read_enable   = TWO_PORT ? read_request : read_request && !write_request;
+  assign read_enable = TWO_PORT ? read_request : read_request && !write_request;
 
   // COLUMN STEERING
+  phys_t             map_write;
   phys_t             steered_write;
   phys_t             write_data;
   phys_t             read_source;
@@ -194,11 +227,60 @@ module tmb_mem_wrap
       .col0(repair.col0),
       .col1(repair.col1),
       .write_logical(logical_write),
-      .write_physical(steered_write),
+      .write_physical(map_write),
       .read_physical(read_source),
       .read_logical(logical_read)
   );
 
+  // ENCODER AND INJECTION
+  // Functional writes and ECC-view test writes store code words. Raw-view and repaired-view test
+  // writes store the background on every stored column, as on any other array.
+  logic inject_write;
+
+  if (ECC) begin : g_ecc_write
+    logic                  request_ecc;  // ECC-view operation in the request register
+    logic  [DATA_BITS-1:0] data_write;
+    phys_t                 coded_write;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        request_ecc <= 1'b0;
+      end else begin
+        request_ecc <= test.valid && test.ecc_view;
+      end
+    end
+
+    // Background bit b of the data is bit b of the stored-column pattern
+    assign data_write = request_valid ? test_pattern[DATA_BITS-1:0] :
+        func_write_data[DATA_BITS-1:0];
+
+    assign inject_write = write_request && ecc.inject.mode != INJECT_OFF &&
+        (request_valid ? request_ecc && ecc.inject.test : ecc.inject.functional);
+
+    tmb_ecc_write #(
+        .WIDTH(WIDTH)
+    ) encoder (
+        .col0(repair.col0),
+        .col1(repair.col1),
+        .data(data_write),
+        .inject_valid({ecc.inject.valid1, ecc.inject.valid0}),
+        .inject_column({ecc.inject.column1, ecc.inject.column0}),
+        .inject_write(inject_write),
+        .physical(coded_write)
+    );
+
+    assign steered_write = (request_valid && !request_ecc) ? map_write : coded_write;
+  end else begin : g_plain_write
+    assign inject_write  = 1'b0;
+    assign steered_write = map_write;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_inject;
+    assign unused_inject = ^ecc.inject;
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
+  assign ecc.inject_taken = inject_write;
   assign write_data = request_raw ? test_pattern : steered_write;
 
   // SPARE ROWS
@@ -368,8 +450,6 @@ module tmb_mem_wrap
 
   assign read_source = spare_select ? spare_data : main_data;
 
-  // FUNCTIONAL OUTPUTS
-  assign func_read_data = active ? '0 : MAX_DATA_BITS'(logical_read);
   assign test_active = active;
 
   // TEST TAGS ALIGNED WITH THE READ DATA
@@ -417,34 +497,117 @@ module tmb_mem_wrap
     end
   end
 
+  // ECC-VIEW DECODE STAGE
+  // An ECC-view read is compared one clock after its data, from the decode register
+  logic ecc_stage_valid;
+  tag_t ecc_stage_tag;
+  logic compare_valid;
+  tag_t compare_tag;
+
+  if (ECC) begin : g_ecc_stage
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        ecc_stage_valid <= 1'b0;
+      end else begin
+        ecc_stage_valid <= view_ecc && stage_valid[LATENCY] && stage_tag[LATENCY].read;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[LATENCY]) begin
+        ecc_stage_tag <= stage_tag[LATENCY];
+      end
+    end
+  end else begin : g_plain_stage
+    assign ecc_stage_valid = 1'b0;
+    assign ecc_stage_tag   = '0;
+  end
+
+  assign compare_tag   = view_ecc ? ecc_stage_tag : stage_tag[LATENCY];
+  assign compare_valid = (view_ecc ? ecc_stage_valid : stage_valid[LATENCY]) && compare_tag.read;
+
+  // DECODE AND FUNCTIONAL OUTPUTS
+  logic             [     DATA_BITS-1:0] decoded_data;
+  ecc_code_status_t [MAX_CODE_WORDS-1:0] decoded_status;
+
+  if (ECC) begin : g_ecc_read
+    logic corrected;
+    logic uncorrectable;
+
+    tmb_ecc_read #(
+        .ADDR_BITS(ADDR_BITS),
+        .WIDTH    (WIDTH),
+        .LATENCY  (LATENCY)
+    ) decoder (
+        .clk            (clk),
+        .rst            (rst),
+        .functional_read(read_enable && !request_valid),
+        .functional_row (read_addr),
+        .repair_change  (ctrl.repair_write || chain_update),
+        .read_data      (logical_read),
+        .spare          (spare_select),
+        .test_read      (view_ecc && stage_valid[LATENCY] && stage_tag[LATENCY].read),
+        .test_row       (stage_tag[LATENCY].row),
+        .data           (decoded_data),
+        .status         (decoded_status),
+        .event_valid    (ecc.event_valid),
+        .event_data     (ecc.event_data)
+    );
+
+    always_comb begin
+      corrected     = 1'b0;
+      uncorrectable = 1'b0;
+      for (int k = 0; k < CODE_WORDS; k++) begin
+        corrected     = corrected || decoded_status[k].result == ECC_CORRECTED;
+        uncorrectable = uncorrectable || decoded_status[k].result == ECC_UNCORRECTABLE;
+      end
+    end
+
+    assign func_read_data          = active ? '0 : MAX_DATA_BITS'(decoded_data);
+    assign func_read_corrected     = !active && corrected;
+    assign func_read_uncorrectable = !active && uncorrectable;
+  end else begin : g_plain_read
+    assign decoded_data            = '0;
+    assign decoded_status          = '0;
+    assign func_read_data          = active ? '0 : MAX_DATA_BITS'(logical_read);
+    assign func_read_corrected     = 1'b0;
+    assign func_read_uncorrectable = 1'b0;
+    assign ecc.event_valid         = 1'b0;
+    assign ecc.event_data          = '0;
+  end
+
   // COMPARE
   logic compare_busy;
 
   tmb_compare #(
       .WIDTH(WIDTH),
-      .ADDR_BITS(ADDR_BITS)
+      .ADDR_BITS(ADDR_BITS),
+      .ECC(ECC)
   ) compare (
       .clk(clk),
       .rst(rst),
       .raw_view(test.raw_view),
+      .ecc_view(test.ecc_view),
       .background(test.background),
       .background_word(test.background_word),
-      .read_valid(stage_valid[LATENCY] && stage_tag[LATENCY].read),
-      .polarity(stage_tag[LATENCY].polarity),
-      .row(stage_tag[LATENCY].row),
-      .element(stage_tag[LATENCY].element),
-      .op(stage_tag[LATENCY].op),
-      .bp_pending(stage_tag[LATENCY].bp_pending),
-      .last(stage_tag[LATENCY].last),
-      .spare_hit(stage_tag[LATENCY].spare_hit),
-      .spare_valid(stage_tag[LATENCY].spare_valid),
+      .read_valid(compare_valid),
+      .polarity(compare_tag.polarity),
+      .row(compare_tag.row),
+      .element(compare_tag.element),
+      .op(compare_tag.op),
+      .bp_pending(compare_tag.bp_pending),
+      .last(compare_tag.last),
+      .spare_hit(compare_tag.spare_hit),
+      .spare_valid(compare_tag.spare_valid),
       .main_data(main_data),
       .spare_data(spare_data),
       .logical_data(logical_read),
+      .decoded_data(decoded_data),
+      .decoded_status(decoded_status),
       .busy(compare_busy),
       .cmp(cmp)
   );
 
-  assign test.busy = (|stage_valid[LATENCY:0]) || compare_busy;
+  assign test.busy = (|stage_valid[LATENCY:0]) || ecc_stage_valid || compare_busy;
 
 endmodule
