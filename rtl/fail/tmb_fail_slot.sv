@@ -37,6 +37,8 @@ module tmb_fail_slot
 );
 
   localparam int PHYS_BITS = SLOT_WIDTH[SLOT] + 2;
+  localparam bit ECC_RECORDS = SLOT_ECC[SLOT];
+  localparam int DETAIL_BITS = MAX_CODE_WORDS * $bits(ecc_code_status_t);
   localparam int COUNT_BITS = $clog2(FAIL_FIFO_DEPTH + 1);
   localparam int INDEX_BITS = $clog2(FAIL_FIFO_DEPTH);
   localparam int GROUP_BITS = 16;
@@ -118,24 +120,52 @@ module tmb_fail_slot
   assign lost = clear ? 2'd0 : offered - accepted;
 
   // RECORD STORE
+  // An ECC array's records also hold each code word's result and syndrome. The ECC view has no
+  // raw-view spare-row record, so the second record never carries them.
+  localparam int ENTRY_BITS = $bits(record_t) + (ECC_RECORDS ? DETAIL_BITS : 0);
+
   logic [INDEX_BITS-1:0] read_offset;
+  logic [ENTRY_BITS-1:0] push_first;
+  logic [ENTRY_BITS-1:0] push_second;
+  logic [ENTRY_BITS-1:0] read_bits;
   record_t read_entry;
+  ecc_code_status_t [MAX_CODE_WORDS-1:0] read_detail;
 
   assign read_offset = INDEX_BITS'(read_record);
 
+  if (ECC_RECORDS) begin : g_ecc_records
+    ecc_code_status_t [MAX_CODE_WORDS-1:0] main_detail;
+
+    assign main_detail = (main_record && cmp.ecc_view) ? cmp.ecc_code : '0;
+    assign push_first  = {main_detail, first_entry};
+    assign push_second = {DETAIL_BITS'(0), spare_entry};
+    assign read_entry  = read_bits[$bits(record_t)-1:0];
+    assign read_detail = read_bits[ENTRY_BITS-1-:DETAIL_BITS];
+  end else begin : g_plain_records
+    assign push_first  = first_entry;
+    assign push_second = spare_entry;
+    assign read_entry  = read_bits;
+    assign read_detail = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_detail;
+    assign unused_detail = ^{cmp.ecc_view, cmp.ecc_code};
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
   tmb_fail_fifo #(
-      .WIDTH($bits(record_t)),
+      .WIDTH(ENTRY_BITS),
       .DEPTH(FAIL_FIFO_DEPTH)
   ) fifo (
       .clk        (clk),
       .rst        (rst),
       .flush      (clear),
       .push_count (accepted),
-      .push_first (first_entry),
-      .push_second(spare_entry),
+      .push_first (push_first),
+      .push_second(push_second),
       .pop_count  (clear ? '0 : popped),
       .read_offset(read_offset),
-      .read_data  (read_entry),
+      .read_data  (read_bits),
       .count      (count)
   );
 
@@ -305,6 +335,8 @@ module tmb_fail_slot
   logic [RECORD_VECTOR_BITS-1:0] vector_element;
   word_t [SYNDROME_WORDS-1:0] syndrome_words;
   word_t [TABLE_WORDS-1:0] record_words;
+  ecc_result_e [MAX_CODE_WORDS-1:0] code_results;
+  logic [MAX_CODE_WORDS-1:0][ECC_CHECK_BITS-1:0] code_syndromes;
 
   // Inverse register-file mapping: the row splits into register and element bits
   assign vector_register = RECORD_VECTOR_BITS'(({
@@ -316,6 +348,13 @@ module tmb_fail_slot
   assign syndrome_words = (SYNDROME_WORDS * WORD_BITS)'(read_entry.syndrome);
 
   always_comb begin
+    for (int k = 0; k < MAX_CODE_WORDS; k++) begin
+      code_results[k]   = read_detail[k].result;
+      code_syndromes[k] = read_detail[k].syndrome;
+    end
+  end
+
+  always_comb begin
     record_words = '0;
     record_words[0] = record_head_t'{
         slot: SLOT_BITS'(SLOT),
@@ -324,6 +363,7 @@ module tmb_fail_slot
         spare: read_entry.spare,
         register_file: read_entry.register_file,
         reserved: '0,
+        ecc_result: code_results,
         row: read_entry.row
     };
     if (read_entry.register_file) begin
@@ -336,6 +376,10 @@ module tmb_fail_slot
     for (int w = 0; w < SYNDROME_WORDS; w++) begin
       record_words[2+w] = syndrome_words[w];
     end
+
+    // The code word syndromes share the last word with syndrome bits 128 and up. An ECC-view
+    // syndrome ends below data bit 128, and records of the other views hold no code word detail.
+    record_words[RECORD_WORDS-1] = record_words[RECORD_WORDS-1] | WORD_BITS'(code_syndromes);
   end
 
   assign read_data = record_words[read_word];

@@ -509,13 +509,14 @@ package tmb_pkg;
   } fail_read_t;
 
   typedef struct packed {
-    logic [1:0]               slot;
-    logic [ELEMENT_BITS-1:0]  element;
-    logic [OP_INDEX_BITS-1:0] op;
-    logic                     spare;
-    logic                     register_file;
-    logic [8:0]               reserved;
-    logic [ROW_BITS-1:0]      row;
+    logic [1:0]                       slot;
+    logic [ELEMENT_BITS-1:0]          element;
+    logic [OP_INDEX_BITS-1:0]         op;
+    logic                             spare;
+    logic                             register_file;
+    logic [4:0]                       reserved;
+    ecc_result_e [MAX_CODE_WORDS-1:0] ecc_result;     // ECC view only
+    logic [ROW_BITS-1:0]              row;
   } record_head_t;
 
   localparam int RECORD_VECTOR_BITS = 8;
