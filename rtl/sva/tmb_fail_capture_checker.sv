@@ -3,6 +3,7 @@ module tmb_fail_capture_checker
   import tmb_pkg::*;
 #(
     parameter  int KEY_BITS   = 20,
+    parameter  bit ECC        = 1'b0,
     localparam int COUNT_BITS = $clog2(FAIL_FIFO_DEPTH + 1),
     localparam int INDEX_BITS = $clog2(FAIL_FIFO_DEPTH)
 ) (
@@ -30,7 +31,12 @@ module tmb_fail_capture_checker
     input logic [          15:0] fail_reads,
     input logic [          15:0] fail_rows,
     input logic [          15:0] fail_cols,
-    input logic [          15:0] dropped
+    input logic [          15:0] dropped,
+
+    // ECC-view records
+    input logic                                  cmp_ecc_view,
+    input ecc_code_status_t [MAX_CODE_WORDS-1:0] read_detail,
+    input logic             [     WORD_BITS-1:0] read_head
 );
 
   localparam logic [15:0] COUNTER_MAX = 16'hFFFF;
@@ -161,6 +167,28 @@ module tmb_fail_capture_checker
   else $error("fail capture: fail not counted");
 
 
+  // ECC-VIEW RECORDS
+  // The keys carry each record's code word detail, so the order model above also checks that the
+  // detail travels with its record.
+  // verilator lint_off UNUSEDSIGNAL
+  record_head_t head;  // the other fields are checked through the keys
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign head = record_head_t'(read_head);
+
+  assert property (@(posedge clk) disable iff (rst)
+      head.ecc_result == {read_detail[1].result, read_detail[0].result} && head.reserved == '0)
+  else $error("fail capture: record head differs from its stored code word results");
+
+  if (ECC) begin : g_ecc
+    assert property (@(posedge clk) disable iff (rst) cmp_valid && cmp_ecc_view |-> !spare_record)
+    else $error("fail capture: spare-row record in the ECC view");
+  end else begin : g_plain
+    assert property (@(posedge clk) disable iff (rst)
+        read_detail == '0 && !(cmp_valid && cmp_ecc_view))
+    else $error("fail capture: code word detail on an array without ECC");
+  end
+
   // FORMAL PROOF PROPERTIES
   // Reads in diagnosis mode are issued only against free slots, so no record is ever dropped
   assert property (@(posedge clk) disable iff (rst || clear) diagnosis |-> lost == 2'd0)
@@ -172,31 +200,43 @@ module tmb_fail_capture_checker
 endmodule
 
 bind tmb_fail_slot tmb_fail_capture_checker #(
-    .KEY_BITS(ELEMENT_BITS + OP_INDEX_BITS + 1 + ROW_BITS)
+    .KEY_BITS(ELEMENT_BITS + OP_INDEX_BITS + 1 + ROW_BITS + DETAIL_BITS),
+    .ECC     (ECC_RECORDS)
 ) fail_capture_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .clear       (clear),
-    .diagnosis   (diagnosis),
-    .cmp_valid   (cmp.valid),
-    .main_record (main_record),
+    .clk(clk),
+    .rst(rst),
+    .clear(clear),
+    .diagnosis(diagnosis),
+    .cmp_valid(cmp.valid),
+    .main_record(main_record),
     .spare_record(spare_record),
-    .accepted    (accepted),
-    .lost        (lost),
-    .lost_late   (lost_late),
-    .popped      (clear ? '0 : popped),
-    .count       (count),
-    .reserved    (reserved),
-    .reserve     (feedback.reserve),
-    .resolved    (resolved),
-    .free_slots  (feedback.free_slots),
-    .halt        (feedback.halt),
-    .main_key    ({main_entry.element, main_entry.op, main_entry.spare, main_entry.row}),
-    .spare_key   ({spare_entry.element, spare_entry.op, spare_entry.spare, spare_entry.row}),
-    .read_offset (read_offset),
-    .read_key    ({read_entry.element, read_entry.op, read_entry.spare, read_entry.row}),
-    .fail_reads  (fail_reads),
-    .fail_rows   (fail_rows),
-    .fail_cols   (fail_cols),
-    .dropped     (dropped)
+    .accepted(accepted),
+    .lost(lost),
+    .lost_late(lost_late),
+    .popped(clear ? '0 : popped),
+    .count(count),
+    .reserved(reserved),
+    .reserve(feedback.reserve),
+    .resolved(resolved),
+    .free_slots(feedback.free_slots),
+    .halt(feedback.halt),
+    .main_key({
+      main_entry.element,
+      main_entry.op,
+      main_entry.spare,
+      main_entry.row,
+      (ECC_RECORDS && main_record && cmp.ecc_view) ? cmp.ecc_code : DETAIL_BITS'(0)
+    }),
+    .spare_key({
+      spare_entry.element, spare_entry.op, spare_entry.spare, spare_entry.row, DETAIL_BITS'(0)
+    }),
+    .read_offset(read_offset),
+    .read_key({read_entry.element, read_entry.op, read_entry.spare, read_entry.row, read_detail}),
+    .fail_reads(fail_reads),
+    .fail_rows(fail_rows),
+    .fail_cols(fail_cols),
+    .dropped(dropped),
+    .cmp_ecc_view(cmp.ecc_view),
+    .read_detail(read_detail),
+    .read_head(record_words[0])
 );

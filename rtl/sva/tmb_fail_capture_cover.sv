@@ -10,7 +10,8 @@ module tmb_fail_capture_cover
     input logic                  diagnosis,
     input logic [COUNT_BITS-1:0] count,
     input logic [           1:0] offered,
-    input logic [           1:0] lost
+    input logic [           1:0] lost,
+    input logic                  ecc_record
 );
 
   logic full;
@@ -30,16 +31,21 @@ module tmb_fail_capture_cover
   cp_two_records :
   cover property (@(posedge clk) disable iff (rst || clear) offered == 2'd2);
 
+  // An ECC-view fail is stored with its code word results
+  cp_ecc_record :
+  cover property (@(posedge clk) disable iff (rst || clear) ecc_record);
+
 endmodule
 
 bind tmb_fail_slot tmb_fail_capture_cover #(
     .COUNT_BITS(COUNT_BITS)
 ) cover_points (
-    .clk      (clk),
-    .rst      (rst),
-    .clear    (clear),
-    .diagnosis(diagnosis),
-    .count    (count),
-    .offered  (offered),
-    .lost     (lost)
+    .clk       (clk),
+    .rst       (rst),
+    .clear     (clear),
+    .diagnosis (diagnosis),
+    .count     (count),
+    .offered   (offered),
+    .lost      (lost),
+    .ecc_record(main_record && cmp.ecc_view && accepted != 2'd0)
 );
