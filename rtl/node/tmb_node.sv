@@ -55,6 +55,7 @@ module tmb_node
   tmb_cmp_if cmp[SLOTS] ();
   tmb_fail_fb_if fail_fb[SLOTS] ();
   tmb_fail_ctrl_if fail_ctrl ();
+  tmb_ecc_ctrl_if ecc_ctrl ();
   logic [SLOTS-1:0] last_issue;
 
   tmb_ra_pkg::ra_summary_t [SLOTS-1:0] ra_summary;
@@ -133,6 +134,7 @@ module tmb_node
       .power_request     (power_request),
       .seq_ctrl          (seq_ctrl),
       .last_issue        (last_issue),
+      .ecc               (ecc_ctrl),
       .wrap_ctrl         (wrap_ctrl),
       .fail_ctrl         (fail_ctrl),
       .ra_run            (ra_run),

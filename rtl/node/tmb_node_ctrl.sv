@@ -32,6 +32,9 @@ module tmb_node_ctrl
     tmb_fail_ctrl_if.ctrl fail_ctrl,
     input logic [SLOTS-1:0] last_issue,  // the last operation of the run issues
 
+    // SYNDROME LOG
+    tmb_ecc_ctrl_if.ctrl ecc,
+
     // REDUNDANCY ANALYSIS
     output logic                   [SLOTS-1:0]                                      ra_run,
     input  logic                                                                    ra_busy,
@@ -58,6 +61,7 @@ module tmb_node_ctrl
   localparam int START_BACKGROUND_WORD = 1;
   localparam int SCAN_MASK_WORD = 1;
   localparam int REPAIR_COLS_WORD = 1;
+  localparam int ECC_INJECT_WORD = 1;
   localparam int BP_DATA_WORDS = (MAX_DATA_BITS + WORD_BITS - 1) / WORD_BITS;
   localparam int BP_VALUE_WORD = 3;
   localparam int BP_MASK_WORD = BP_VALUE_WORD + BP_DATA_WORDS;
@@ -591,6 +595,18 @@ module tmb_node_ctrl
   assign fail_ctrl.pop = pop_pulse;
   assign fail_ctrl.pop_count = fail_ack;
 
+  // SYNDROME LOG PORT
+  // The log acts in the decode clock, as READ_STATUS takes its snapshot, so the pulses come
+  // straight from the decode and not from the registered verdict.
+  assign ecc.set = decode_ok && request_opcode == OP_SET_ECC;
+  assign ecc.clear = decode_ok && request_opcode == OP_CLEAR_ECC;
+  assign ecc.slots = request_slots;
+  assign ecc.settings = ecc_settings_t'(payload[0]);
+  assign ecc.inject = ecc_inject_t'(payload[ECC_INJECT_WORD]);
+  assign ecc.read = decode_ok && request_opcode == OP_READ_ECC;
+  assign ecc.read_slot = decode_target_slot;
+  assign ecc.read_request = ecc_read_t'(payload[0]);
+
   // RESPONSE PAYLOAD
   stop_cause_e [SLOTS-1:0] stop_cause;
   logic [SLOTS-1:0][ELEMENT_BITS-1:0] stop_element;
@@ -611,47 +627,68 @@ module tmb_node_ctrl
   tmb_node_readout #(
       .NODE_ID(NODE_ID)
   ) readout (
-      .clk          (clk),
-      .rst          (rst),
-      .decode_cycle (ctrl_state == CTRL_DECODE),
-      .opcode       (request_opcode),
-      .payload      (payload),
-      .status       (verdict_status),
-      .flag_response(verdict_flag_response),
-      .acted        (verdict_acted),
-      .refused      (verdict_refused),
-      .acted_count  (verdict_acted_count),
-      .slot         (verdict_slot),
-      .dropped      (verdict_dropped),
-      .fail_left    (verdict_fail_left),
-      .fail_returned(verdict_fail_returned),
-      .budget       (budget),
-      .configured   (configured),
-      .run_flags    (run_flags),
-      .array_state  (array_state),
-      .stop_cause   (stop_cause),
-      .stop_element (stop_element),
-      .stop_op      (stop_op),
-      .stop_row     (stop_row),
-      .run_cycles   (run_cycles),
-      .repair_active(repair_active),
-      .occupancy    (fail_ctrl.occupancy),
-      .fail_reads   (fail_ctrl.fail_reads),
-      .fail_rows    (fail_ctrl.fail_rows),
-      .fail_cols    (fail_ctrl.fail_cols),
-      .fail_dropped (fail_ctrl.dropped),
-      .scan_report  (scan_report),
-      .ra_result    (ra_result),
-      .ra_repair    (ra_repair),
-      .ra_rows_used (ra_rows_used),
-      .ra_cols_used (ra_cols_used),
-      .payload_index(payload_index),
-      .payload_word (payload_word)
+      .clk                   (clk),
+      .rst                   (rst),
+      .decode_cycle          (ctrl_state == CTRL_DECODE),
+      .opcode                (request_opcode),
+      .payload               (payload),
+      .status                (verdict_status),
+      .flag_response         (verdict_flag_response),
+      .acted                 (verdict_acted),
+      .refused               (verdict_refused),
+      .acted_count           (verdict_acted_count),
+      .slot                  (verdict_slot),
+      .dropped               (verdict_dropped),
+      .fail_left             (verdict_fail_left),
+      .fail_returned         (verdict_fail_returned),
+      .budget                (budget),
+      .configured            (configured),
+      .run_flags             (run_flags),
+      .array_state           (array_state),
+      .stop_cause            (stop_cause),
+      .stop_element          (stop_element),
+      .stop_op               (stop_op),
+      .stop_row              (stop_row),
+      .run_cycles            (run_cycles),
+      .repair_active         (repair_active),
+      .occupancy             (fail_ctrl.occupancy),
+      .fail_reads            (fail_ctrl.fail_reads),
+      .fail_rows             (fail_ctrl.fail_rows),
+      .fail_cols             (fail_ctrl.fail_cols),
+      .fail_dropped          (fail_ctrl.dropped),
+      .scan_report           (scan_report),
+      .ra_result             (ra_result),
+      .ra_repair             (ra_repair),
+      .ra_rows_used          (ra_rows_used),
+      .ra_cols_used          (ra_cols_used),
+      .ecc_alarm             (ecc.alarm),
+      .ecc_uncorrectable_seen(ecc.uncorrectable_seen),
+      .ecc_snapshot_valid    (ecc.snapshot_valid),
+      .ecc_settings          (ecc.snapshot_settings),
+      .ecc_corrected         (ecc.corrected),
+      .ecc_uncorrectable     (ecc.uncorrectable),
+      .ecc_not_logged        (ecc.not_logged),
+      .ecc_next_number       (ecc.next_number),
+      .ecc_inject            (ecc.snapshot_inject),
+      .ecc_first_valid       (ecc.first_valid),
+      .ecc_first_event       (ecc.first_event),
+      .ecc_entries_left      (ecc.entries_left),
+      .ecc_entries_returned  (ecc.entries_returned),
+      .ecc_entries           (ecc.entries),
+      .payload_index         (payload_index),
+      .payload_word          (payload_word)
   );
 
   // RESPONSE
+  // READ_ECC's length follows the log's entry count, which the snapshot gives in the execute clock
+  // that starts the response.
   route_t   response_route;
   command_t response_command;
+  len_t     response_length;
+
+  assign response_length = (request_opcode == OP_READ_ECC && verdict_status == ST_OK) ?
+      len_t'(ECC_READ_HEAD_WORDS) + len_t'(ecc.entries_returned) * len_t'(ECC_ENTRY_WORDS) :
+      verdict_length;
 
   assign response_route = '{
           broadcast: 1'b0,
@@ -662,7 +699,7 @@ module tmb_node_ctrl
       };
   assign response_command = '{
           opcode: request_opcode | RESPONSE_BIT,
-          length: verdict_length,
+          length: response_length,
           seq: request_seq,
           reserved: '0,
           status: verdict_status

@@ -49,6 +49,7 @@ module tmb_node_decode
   localparam int LANE_BITS = $clog2(RF_LANES);
   localparam int PER_LANE_BITS = $clog2(RF_ELEMENTS_PER_LANE);
   localparam op_kind_e OP_KIND_UNDEFINED = op_kind_e'(2'd3);
+  localparam inject_mode_e INJECT_UNDEFINED = inject_mode_e'(2'd3);
   localparam int BANK_BITS = $clog2(RF_BANKS);
 
   // Payload lengths in words
@@ -62,12 +63,24 @@ module tmb_node_decode
   localparam len_t SCAN_CONFIG_LENGTH = 2;
   localparam len_t FLAG_LENGTH = 2;  // also the length of the repair words
   localparam len_t READ_RA_LENGTH = 3;
+  localparam len_t SET_ECC_LENGTH = 2;
+  localparam len_t CLEAR_ECC_LENGTH = 0;
+  localparam len_t READ_ECC_LENGTH = 1;
+  localparam int INJECT_WORD = 1;
 
   // BUILD CONSTANTS
   function automatic logic [SLOTS-1:0] two_port_slots();
     logic [SLOTS-1:0] slots;
     for (int s = 0; s < SLOTS; s++) begin
       slots[s] = SLOT_TWO_PORT[s];
+    end
+    return slots;
+  endfunction
+
+  function automatic logic [SLOTS-1:0] ecc_slots();
+    logic [SLOTS-1:0] slots;
+    for (int s = 0; s < SLOTS; s++) begin
+      slots[s] = SLOT_ECC[s];
     end
     return slots;
   endfunction
@@ -91,6 +104,7 @@ module tmb_node_decode
   endfunction
 
   localparam logic [SLOTS-1:0] TWO_PORT_SLOTS = two_port_slots();
+  localparam logic [SLOTS-1:0] ECC_SLOTS = ecc_slots();
   localparam int MIN_ADDR_BITS = min_addr_bits();
 
   // SLOT CLASSES
@@ -184,7 +198,8 @@ module tmb_node_decode
 
   assign start_flags = start_flags_t'(payload[0]);
   assign start_bad = length != START_LENGTH || !configured || start_flags.reserved != '0 ||
-      start_flags.background > BG_WORD || (alg_rdw && (slot_mask & ~TWO_PORT_SLOTS) != '0);
+      start_flags.background > BG_WORD || (alg_rdw && (slot_mask & ~TWO_PORT_SLOTS) != '0) ||
+      (start_flags.ecc_view && (start_flags.raw_view || (slot_mask & ~ECC_SLOTS) != '0));
 
   // SET_BP FIELDS
   bp_control_t bp_control;
@@ -260,6 +275,37 @@ module tmb_node_decode
       (ROW_BITS + 1)'(repair_rows.row0.row) >= repair_depth ||
       (COL_BITS + 1)'(repair_cols.col1.col) >= repair_width ||
       (COL_BITS + 1)'(repair_cols.col0.col) >= repair_width;
+
+  // ECC COMMAND FIELDS
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the reserved bits, mode and positions are checked
+  ecc_settings_t ecc_settings;
+  ecc_inject_t ecc_inject;
+  ecc_read_t ecc_read;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SLOTS-1:0] inject_out_of_range;
+  logic set_ecc_bad;
+  logic clear_ecc_bad;
+  logic read_ecc_bad;
+
+  assign ecc_settings = ecc_settings_t'(payload[0]);
+  assign ecc_inject = ecc_inject_t'(payload[INJECT_WORD]);
+  assign ecc_read = ecc_read_t'(payload[0]);
+
+  // Positions are checked whether their valid bits are set or not
+  for (genvar s = 0; s < SLOTS; s++) begin : g_inject
+    assign inject_out_of_range[s] = (COL_BITS + 1)'(ecc_inject.column0) >= slot_width[s] ||
+        (COL_BITS + 1)'(ecc_inject.column1) >= slot_width[s];
+  end
+
+  assign set_ecc_bad = length != SET_ECC_LENGTH || (slot_mask & ~ECC_SLOTS) != '0 ||
+      ecc_settings.reserved != '0 || ecc_inject.reserved_high != '0 ||
+      ecc_inject.reserved_mid != '0 || ecc_inject.reserved_low != '0 ||
+      ecc_inject.mode == INJECT_UNDEFINED ||
+      (slot_mask & inject_out_of_range) != '0;
+  assign clear_ecc_bad = length != CLEAR_ECC_LENGTH || (slot_mask & ~ECC_SLOTS) != '0;
+  assign read_ecc_bad = length != READ_ECC_LENGTH || (slot_mask & ~ECC_SLOTS) != '0 ||
+      ecc_read.reserved_high != '0 || ecc_read.reserved_low != '0;
 
   // SCAN_CONFIG FIELDS
   // verilator lint_off UNUSEDSIGNAL
@@ -388,6 +434,24 @@ module tmb_node_decode
           flag_response = 1'b1;
           if ((slot_mask & ~(idle_or_done & ra_repaired)) != '0) status = ST_STATE_ERROR;
           else acted = slot_mask;
+        end
+
+        // Accepted in every array state
+        OP_SET_ECC: begin
+          flag_response = 1'b1;
+          if (set_ecc_bad) status = ST_PARAM_ERROR;
+          else acted = slot_mask;
+        end
+
+        OP_CLEAR_ECC: begin
+          flag_response = 1'b1;
+          if (clear_ecc_bad) status = ST_PARAM_ERROR;
+          else acted = slot_mask;
+        end
+
+        // The entry count comes from the log's snapshot, so the controller sets the length
+        OP_READ_ECC: begin
+          if (read_ecc_bad) status = ST_PARAM_ERROR;
         end
 
         default: begin

@@ -43,6 +43,25 @@ module tmb_node_readout
     input logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_cols,
     input logic [SLOTS-1:0][FAIL_COUNTER_BITS-1:0] fail_dropped,
 
+    // SYNDROME LOG
+    input logic                                      ecc_alarm,
+    input logic                                      ecc_uncorrectable_seen,
+    input logic                                      ecc_snapshot_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The reserved bits of the settings are returned as zero
+    input ecc_settings_t                             ecc_settings,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          [       ECC_COUNT_BITS-1:0] ecc_corrected,
+    input logic          [       ECC_COUNT_BITS-1:0] ecc_uncorrectable,
+    input logic          [       ECC_COUNT_BITS-1:0] ecc_not_logged,
+    input logic          [ECC_EVENT_NUMBER_BITS-1:0] ecc_next_number,
+    input ecc_inject_t                               ecc_inject,
+    input logic                                      ecc_first_valid,
+    input ecc_event_t                                ecc_first_event,
+    input logic          [   ECC_LOG_COUNT_BITS-1:0] ecc_entries_left,
+    input logic          [   ECC_LOG_COUNT_BITS-1:0] ecc_entries_returned,
+    input ecc_entry_t    [        ECC_LOG_DEPTH-1:0] ecc_entries,
+
     // SCAN AND REDUNDANCY ANALYSIS
     input word_t [SCAN_REPORT_WORDS-1:0] scan_report,
     input tmb_ra_pkg::ra_result_e [SLOTS-1:0] ra_result,
@@ -57,6 +76,8 @@ module tmb_node_readout
 
   localparam int NODE_STATUS_WORDS = 1;
   localparam int STATUS_WORDS = NODE_STATUS_WORDS + SLOTS * STATUS_WORDS_PER_SLOT;
+  localparam int ECC_READ_WORDS = ECC_READ_HEAD_WORDS + ECC_LOG_DEPTH * ECC_ENTRY_WORDS;
+  localparam int SNAPSHOT_WORDS = (STATUS_WORDS > ECC_READ_WORDS) ? STATUS_WORDS : ECC_READ_WORDS;
 
   // Words of one slot in a READ_STATUS response
   localparam int SLOT_STATE_WORD = 0;
@@ -69,10 +90,19 @@ module tmb_node_readout
   localparam int RA_SUMMARY_WORD = 0;
   localparam int RA_ROWS_WORD = 1;
 
+  // READ_ECC response words
+  localparam int ECC_HEAD_WORD = 0;
+  localparam int ECC_COUNT_WORD = 1;
+  localparam int ECC_NUMBER_WORD = 2;
+  localparam int ECC_INJECT_WORD = 3;
+  localparam int ECC_FIRST_WORD = 4;
+
   // WORD LAYOUTS
   typedef struct packed {
     logic [WEIGHT_BITS-1:0] budget;
-    logic [6:0]             reserved;
+    logic [4:0]             reserved;
+    logic                   ecc_uncorrectable;
+    logic                   ecc_alarm;
     logic                   configured;
     logic [7:0]             node;
   } node_status_word_t;
@@ -84,7 +114,7 @@ module tmb_node_readout
     logic [RECORD_COUNT_BITS-1:0] occupancy;
     logic                         reserved_cause;
     stop_cause_e                  stop_cause;
-    logic                         reserved_flags;
+    logic                         ecc_view;
     logic                         stop_on_fail;
     logic                         raw_view;
     logic                         diagnosis;
@@ -117,6 +147,53 @@ module tmb_node_readout
     tmb_ra_pkg::ra_result_e                     result;
   } ra_summary_word_t;
 
+  typedef struct packed {
+    logic [ECC_COUNT_BITS-1:0]     threshold;
+    logic [6:0]                    reserved;
+    logic                          log_functional;
+    logic [ECC_LOG_COUNT_BITS-1:0] left;
+    logic [ECC_LOG_COUNT_BITS-1:0] returned;
+  } ecc_head_word_t;
+
+  typedef struct packed {
+    logic [ROW_BITS-1:0]              row;
+    ecc_source_e                      source;
+    logic                             spare;
+    logic [SLOT_BITS-1:0]             slot;
+    logic [ECC_EVENT_NUMBER_BITS-1:0] number;  // the valid bit for the first uncorrectable event
+  } ecc_entry_word_t;
+
+  typedef struct packed {
+    logic [5:0]                reserved_high;
+    ecc_result_e               result1;
+    logic [ECC_CHECK_BITS-1:0] syndrome1;
+    logic [5:0]                reserved_low;
+    ecc_result_e               result0;
+    logic [ECC_CHECK_BITS-1:0] syndrome0;
+  } ecc_code_word_t;
+
+  function automatic word_t [ECC_ENTRY_WORDS-1:0] entry_words(
+      logic [ECC_EVENT_NUMBER_BITS-1:0] number, logic [SLOT_BITS-1:0] entry_slot,
+      ecc_event_t event_data);
+    word_t [ECC_ENTRY_WORDS-1:0] words;
+    words[0] = ecc_entry_word_t'{
+        row: event_data.row,
+        source: event_data.source,
+        spare: event_data.spare,
+        slot: entry_slot,
+        number: number
+    };
+    words[1] = ecc_code_word_t'{
+        reserved_high: '0,
+        result1: event_data.code[1].result,
+        syndrome1: event_data.code[1].syndrome,
+        reserved_low: '0,
+        result0: event_data.code[0].result,
+        syndrome0: event_data.code[0].syndrome
+    };
+    return words;
+  endfunction
+
   // STATUS WORDS
   word_t [SLOTS-1:0][STATUS_WORDS_PER_SLOT-1:0] slot_status;
 
@@ -128,7 +205,7 @@ module tmb_node_readout
             occupancy: occupancy[s],
             reserved_cause: 1'b0,
             stop_cause: stop_cause[s],
-            reserved_flags: 1'b0,
+            ecc_view: run_flags[s].ecc_view,
             stop_on_fail: run_flags[s].stop_on_fail,
             raw_view: run_flags[s].raw_view,
             diagnosis: run_flags[s].diagnosis,
@@ -151,18 +228,23 @@ module tmb_node_readout
     assign slot_status[s][SLOT_CYCLES_WORD] = run_cycles[s];
   end
 
-  // STATUS SNAPSHOT
+  // RESPONSE SNAPSHOT
+  // READ_STATUS and READ_ECC share one snapshot, because the controller answers one command at a
+  // time and a snapshot is taken only in the decode clock or the clock after it.
   // Every word of a READ_STATUS response comes from the clock of its decode. The fail capture
   // counts dropped records one clock and failing columns two clocks after the compare, so those
   // two counts are taken that much later to cover exactly the reads counted in the snapshot.
   word_t [STATUS_WORDS-1:0] status_live;
-  word_t [STATUS_WORDS-1:0] status_snapshot;
+  word_t [ECC_READ_WORDS-1:0] ecc_live;
+  word_t [SNAPSHOT_WORDS-1:0] snapshot;
   logic status_take;
   logic [1:0] status_late;  // clocks after the take
 
   assign status_live[0] = node_status_word_t'{
           budget: budget,
           reserved: '0,
+          ecc_uncorrectable: ecc_uncorrectable_seen,
+          ecc_alarm: ecc_alarm,
           configured: configured,
           node: 8'(NODE_ID)
       };
@@ -175,6 +257,27 @@ module tmb_node_readout
 
   assign status_take = decode_cycle && opcode == OP_READ_STATUS;
 
+  // READ_ECC words, from the log's snapshot of the decode clock
+  assign ecc_live[ECC_HEAD_WORD] = ecc_head_word_t'{
+          threshold: ecc_settings.threshold,
+          reserved: '0,
+          log_functional: ecc_settings.log_functional,
+          left: ecc_entries_left,
+          returned: ecc_entries_returned
+      };
+  assign ecc_live[ECC_COUNT_WORD] = {ecc_uncorrectable, ecc_corrected};
+  assign ecc_live[ECC_NUMBER_WORD] = {ecc_next_number, ecc_not_logged};
+  assign ecc_live[ECC_INJECT_WORD] = ecc_inject;
+  assign ecc_live[ECC_FIRST_WORD+:ECC_ENTRY_WORDS] = ecc_first_valid ? entry_words(
+      ECC_EVENT_NUMBER_BITS'(1), slot, ecc_first_event
+  ) : '0;
+
+  for (genvar i = 0; i < ECC_LOG_DEPTH; i++) begin : g_entry
+    assign ecc_live[ECC_READ_HEAD_WORDS+i*ECC_ENTRY_WORDS+:ECC_ENTRY_WORDS] = entry_words(
+        ecc_entries[i].number, ecc_entries[i].slot, ecc_entries[i].event_data
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       status_late <= '0;
@@ -185,18 +288,20 @@ module tmb_node_readout
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      status_snapshot <= '0;
+      snapshot <= '0;
     end else begin
       if (status_take) begin
-        status_snapshot <= status_live;
+        snapshot <= (SNAPSHOT_WORDS * WORD_BITS)'(status_live);
+      end else if (ecc_snapshot_valid) begin
+        snapshot <= (SNAPSHOT_WORDS * WORD_BITS)'(ecc_live);
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (status_late[0]) begin
-          status_snapshot[NODE_STATUS_WORDS+s*STATUS_WORDS_PER_SLOT+SLOT_STOP_WORD]
+          snapshot[NODE_STATUS_WORDS+s*STATUS_WORDS_PER_SLOT+SLOT_STOP_WORD]
               [WORD_BITS-1-:FAIL_COUNTER_BITS] <= fail_dropped[s];
         end
         if (status_late[1]) begin
-          status_snapshot[NODE_STATUS_WORDS+s*STATUS_WORDS_PER_SLOT+SLOT_COLUMN_WORD]
+          snapshot[NODE_STATUS_WORDS+s*STATUS_WORDS_PER_SLOT+SLOT_COLUMN_WORD]
               [FAIL_COUNTER_BITS-1:0] <= fail_cols[s];
         end
       end
@@ -217,7 +322,7 @@ module tmb_node_readout
   end
 
   // PAYLOAD WORD
-  word_t status_word;
+  word_t snapshot_word;
   repair_t repair_read;
   repair_t ra_read;
   repair_rows_word_t repair_rows;
@@ -226,9 +331,9 @@ module tmb_node_readout
   repair_cols_word_t ra_cols;
 
   always_comb begin
-    status_word = status_snapshot[0];
-    for (int w = 1; w < STATUS_WORDS; w++) begin
-      if (payload_index == RSP_INDEX_BITS'(w)) status_word = status_snapshot[w];
+    snapshot_word = snapshot[0];
+    for (int w = 1; w < SNAPSHOT_WORDS; w++) begin
+      if (payload_index == RSP_INDEX_BITS'(w)) snapshot_word = snapshot[w];
     end
   end
 
@@ -258,7 +363,7 @@ module tmb_node_readout
     end else if (status == ST_OK) begin
       case (opcode)
         OP_ECHO: payload_word = payload[payload_index[CMD_INDEX_BITS-1:0]];
-        OP_READ_STATUS: payload_word = status_word;
+        OP_READ_STATUS, OP_READ_ECC: payload_word = snapshot_word;
         OP_READ_RA: begin
           unique case (payload_index)
             RSP_INDEX_BITS'(RA_SUMMARY_WORD): begin
