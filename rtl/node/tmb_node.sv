@@ -7,6 +7,7 @@ module tmb_node
 ) (
     input logic clk,
     input logic rst,
+    input logic events_enable, // boot is done, so syndrome events count
 
     // RING
     tmb_ring_if.rx cmd_in,
@@ -38,6 +39,8 @@ module tmb_node
     output logic [SLOTS-1:0] array_running,
     output logic [SLOTS-1:0] array_done,
     output logic [SLOTS-1:0] array_failed,
+    output logic             ecc_alarm,
+    output logic             ecc_uncorrectable,
 
     // SCAN
     output logic                       scan_clk,
@@ -55,6 +58,7 @@ module tmb_node
   tmb_cmp_if cmp[SLOTS] ();
   tmb_fail_fb_if fail_fb[SLOTS] ();
   tmb_fail_ctrl_if fail_ctrl ();
+  tmb_ecc_if ecc[SLOTS] ();
   tmb_ecc_ctrl_if ecc_ctrl ();
   logic [SLOTS-1:0] last_issue;
 
@@ -155,6 +159,25 @@ module tmb_node
       .feedback(fail_fb),
       .ctrl    (fail_ctrl)
   );
+
+  // SYNDROME LOG
+  tmb_ecc_log ecc_log (
+      .clk          (clk),
+      .rst          (rst),
+      .events_enable(events_enable),
+      .ecc          (ecc),
+      .ctrl         (ecc_ctrl)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ecc_alarm <= 1'b0;
+      ecc_uncorrectable <= 1'b0;
+    end else begin
+      ecc_alarm <= ecc_ctrl.alarm;
+      ecc_uncorrectable <= ecc_ctrl.uncorrectable_seen;
+    end
+  end
 
   // REDUNDANCY ANALYSIS
   for (genvar s = 0; s < SLOTS; s++) begin : g_ra

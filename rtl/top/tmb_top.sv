@@ -220,6 +220,9 @@ module tmb_top
   logic [ARRAYS-1:0] array_running;
   logic [ARRAYS-1:0] array_done;
   logic [ARRAYS-1:0] array_failed;
+  logic [NODES-1:0] ecc_alarm;
+  logic [NODES-1:0] ecc_uncorrectable;
+  logic ecc_events_enable;
   logic [NODES-1:0] scan_idle;
   logic capture_strobe;
 
@@ -227,6 +230,15 @@ module tmb_top
   logic [ARRAYS-1:0] request_sampled;
   logic [ARRAYS-1:0] grant_sent;
   logic [WEIGHT_BITS-1:0] budget_sent;
+
+  // Syndrome events count from the clock after boot is done until the next core reset
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ecc_events_enable <= 1'b0;
+    end else begin
+      ecc_events_enable <= boot_done;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -250,6 +262,7 @@ module tmb_top
     ) node (
         .clk                    (clk),
         .rst                    (rst),
+        .events_enable          (ecc_events_enable),
         .cmd_in                 (ring_command[n]),
         .cmd_out                (ring_command[n+1]),
         .rsp_in                 (ring_response[n]),
@@ -271,6 +284,8 @@ module tmb_top
         .array_running          (array_running[n*SLOTS+:SLOTS]),
         .array_done             (array_done[n*SLOTS+:SLOTS]),
         .array_failed           (array_failed[n*SLOTS+:SLOTS]),
+        .ecc_alarm              (ecc_alarm[n]),
+        .ecc_uncorrectable      (ecc_uncorrectable[n]),
         .scan_clk               (scan_clk[n]),
         .scan_enable            (scan_enable[n]),
         .scan_in                (scan_in[n]),
@@ -422,21 +437,23 @@ module tmb_top
       .tap_words_waiting(tap_words_waiting)
   );
 
-  // ECC (placeholder until the nodes report)
+  // ECC (placeholder until the wrappers report)
   assign func_read_corrected = '0;
   assign func_read_uncorrectable = '0;
-  assign irq_ecc = 1'b0;
 
   // STATUS
   logic [ERROR_SUM_BITS-1:0] tap_error_sum;
   logic [7:0] tap_errors_saturated;
   logic [7:0] tap_waiting_saturated;
+  logic ecc_uncorrectable_seen;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       tap_error_sum <= '0;
       irq_done <= 1'b0;
       irq_fail <= 1'b0;
+      irq_ecc <= 1'b0;
+      ecc_uncorrectable_seen <= 1'b0;
     end else begin
       tap_error_sum <= ERROR_SUM_BITS'(port_counters[PORT_TAP].crc_errors)
           + ERROR_SUM_BITS'(port_counters[PORT_TAP].header_errors)
@@ -446,6 +463,8 @@ module tmb_top
           + ERROR_SUM_BITS'(port_counters[PORT_TAP].timeouts);
       irq_done <= |array_done;
       irq_fail <= |array_failed;
+      irq_ecc <= |ecc_alarm;
+      ecc_uncorrectable_seen <= |ecc_uncorrectable;
     end
   end
 
@@ -456,7 +475,8 @@ module tmb_top
     8'h00,
     tap_waiting_saturated,
     tap_errors_saturated,
-    2'b00,
+    ecc_uncorrectable_seen,
+    irq_ecc,
     irq_done,
     irq_fail,
     |array_running,
