@@ -34,6 +34,8 @@ module tmb_node
     input  logic [SLOTS-1:0][     ROW_BITS-1:0] func_write_addr,
     input  logic [SLOTS-1:0][MAX_DATA_BITS-1:0] func_write_data,
     output logic [SLOTS-1:0]                    test_active,
+    output logic [SLOTS-1:0]                    func_read_corrected,
+    output logic [SLOTS-1:0]                    func_read_uncorrectable,
 
     // ARRAY STATUS
     output logic [SLOTS-1:0] array_running,
@@ -258,25 +260,29 @@ module tmb_node
         .DEPTH    (SLOT_DEPTH[s]),
         .ADDR_BITS(SLOT_ADDR_BITS[s]),
         .WIDTH    (SLOT_WIDTH[s]),
-        .LATENCY  (SLOT_LATENCY[s])
+        .LATENCY  (SLOT_LATENCY[s]),
+        .ECC      (SLOT_ECC[s])
     ) wrapper (
-        .clk            (clk),
-        .rst            (rst),
-        .test           (test[s]),
-        .cmp            (cmp[s]),
-        .ctrl           (wrap_ctrl[s]),
-        .chain_shift    (chain_shift),
-        .chain_update   (chain_update),
-        .chain_capture  (chain_capture),
-        .chain_in       (chain_link[s]),
-        .chain_out      (chain_link[s+1]),
-        .func_read      (func_read[s]),
-        .func_read_addr (func_read_addr[s]),
-        .func_read_data (func_read_data[s]),
-        .func_write     (func_write[s]),
-        .func_write_addr(func_write_addr[s]),
-        .func_write_data(func_write_data[s]),
-        .test_active    (test_active[s])
+        .clk                    (clk),
+        .rst                    (rst),
+        .test                   (test[s]),
+        .cmp                    (cmp[s]),
+        .ctrl                   (wrap_ctrl[s]),
+        .ecc                    (ecc[s]),
+        .chain_shift            (chain_shift),
+        .chain_update           (chain_update),
+        .chain_capture          (chain_capture),
+        .chain_in               (chain_link[s]),
+        .chain_out              (chain_link[s+1]),
+        .func_read              (func_read[s]),
+        .func_read_addr         (func_read_addr[s]),
+        .func_read_data         (func_read_data[s]),
+        .func_write             (func_write[s]),
+        .func_write_addr        (func_write_addr[s]),
+        .func_write_data        (func_write_data[s]),
+        .test_active            (test_active[s]),
+        .func_read_corrected    (func_read_corrected[s]),
+        .func_read_uncorrectable(func_read_uncorrectable[s])
     );
 
     always_ff @(posedge clk) begin

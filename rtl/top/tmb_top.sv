@@ -281,6 +281,8 @@ module tmb_top
         .func_write_addr        (func_write_addr[n*SLOTS+:SLOTS]),
         .func_write_data        (func_write_data[n*SLOTS+:SLOTS]),
         .test_active            (test_active[n*SLOTS+:SLOTS]),
+        .func_read_corrected    (func_read_corrected[n*SLOTS+:SLOTS]),
+        .func_read_uncorrectable(func_read_uncorrectable[n*SLOTS+:SLOTS]),
         .array_running          (array_running[n*SLOTS+:SLOTS]),
         .array_done             (array_done[n*SLOTS+:SLOTS]),
         .array_failed           (array_failed[n*SLOTS+:SLOTS]),
@@ -436,10 +438,6 @@ module tmb_top
       .stale_drops      (stale_drops),
       .tap_words_waiting(tap_words_waiting)
   );
-
-  // ECC (placeholder until the wrappers report)
-  assign func_read_corrected = '0;
-  assign func_read_uncorrectable = '0;
 
   // STATUS
   logic [ERROR_SUM_BITS-1:0] tap_error_sum;
