@@ -23,8 +23,29 @@ module tmb_node_ctrl_checker
     input logic                                pop,
     input logic         [            3:0]      pop_count,
     input logic         [  SLOT_BITS-1:0]      read_slot,
-    input logic         [      SLOTS-1:0][3:0] occupancy
+    input logic         [      SLOTS-1:0][3:0] occupancy,
+    input status_e                             decode_status,
+    input logic         [      SLOTS-1:0]      request_slots,
+    input logic         [      SLOTS-1:0]      run_raw_view,
+    input logic         [      SLOTS-1:0]      run_ecc_view,
+    input logic         [      SLOTS-1:0]      ra_run,
+    input logic                                ecc_set,
+    input logic                                ecc_clear,
+    input logic                                ecc_read,
+    input logic         [      SLOTS-1:0]      ecc_slots,
+    input logic                                ecc_snapshot_valid
 );
+
+  function automatic logic [SLOTS-1:0] ecc_slot_mask();
+    logic [SLOTS-1:0] mask;
+    for (int s = 0; s < SLOTS; s++) begin
+      mask[s] = SLOT_ECC[s];
+    end
+    return mask;
+  endfunction
+
+  localparam logic [SLOTS-1:0] ECC_SLOTS = ecc_slot_mask();
+  localparam int WORD_COUNT_BITS = $clog2(HEADER_WORDS + MAX_RSP_PAYLOAD + 1);
 
   // RESPONSE ORDER MODEL
   // Sequence numbers of commands not yet answered, oldest first.
@@ -84,6 +105,92 @@ module tmb_node_ctrl_checker
   assert property (@(posedge clk) disable iff (rst) response_start |-> !rsp_flit.last)
   else $error("node controller: response shorter than its header");
 
+  // RESPONSE LENGTH
+  // Words of the response being sent, and its command word once it has passed
+  logic [WORD_COUNT_BITS-1:0] response_words;
+  command_t response_command;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the opcode, length and status are checked here
+  command_t current_command;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [WORD_COUNT_BITS-1:0] response_length;
+  logic [OPCODE_BITS-1:0] response_opcode;
+
+  assign current_command = (response_words == WORD_COUNT_BITS'(1)) ? command_t'(rsp_flit.data) :
+      response_command;
+  assign response_length = WORD_COUNT_BITS'(current_command.length);
+  assign response_opcode = current_command.opcode & ~RESPONSE_BIT;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      response_words   <= '0;
+      response_command <= '0;
+    end else if (rsp_valid && rsp_ready) begin
+      response_words <= rsp_flit.last ? '0 : response_words + 1'b1;
+      if (response_words == WORD_COUNT_BITS'(1)) response_command <= command_t'(rsp_flit.data);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid && rsp_ready && rsp_flit.last |-> response_words == response_length + 1'b1)
+  else $error("node controller: response length differs from its command word");
+
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid && rsp_ready && response_words == WORD_COUNT_BITS'(1) &&
+      (response_opcode == OP_SET_ECC || response_opcode == OP_CLEAR_ECC) |->
+      response_length == WORD_COUNT_BITS'(2))
+  else $error("node controller: SET_ECC or CLEAR_ECC without its flag and count words");
+
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid && rsp_ready && response_words == WORD_COUNT_BITS'(1) &&
+      response_opcode == OP_READ_ECC && current_command.status != ST_OK |->
+      response_length == '0)
+  else $error("node controller: refused READ_ECC with a payload");
+
+  // Word 0 of a READ_ECC response holds the entries returned (3:0) and left (7:4)
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid && rsp_ready && response_words == WORD_COUNT_BITS'(HEADER_WORDS) &&
+      response_opcode == OP_READ_ECC && response_command.status == ST_OK |->
+      response_length == WORD_COUNT_BITS'(ECC_READ_HEAD_WORDS) +
+      WORD_COUNT_BITS'(rsp_flit.data[3:0]) * WORD_COUNT_BITS'(ECC_ENTRY_WORDS) &&
+      rsp_flit.data[3:0] <= 4'(ECC_LOG_DEPTH) && rsp_flit.data[3:0] <= rsp_flit.data[7:4])
+  else $error("node controller: READ_ECC length differs from its entry count");
+
+  // SYNDROME LOG COMMANDS
+  // A refused ECC command never reaches the log, and an accepted one always does
+  assert property (@(posedge clk) disable iff (rst) ecc_set |->
+      command_decoded && request_opcode == OP_SET_ECC && decode_status == ST_OK)
+  else $error("node controller: SET_ECC reached the log without being accepted");
+
+  assert property (@(posedge clk) disable iff (rst) ecc_clear |->
+      command_decoded && request_opcode == OP_CLEAR_ECC && decode_status == ST_OK)
+  else $error("node controller: CLEAR_ECC reached the log without being accepted");
+
+  assert property (@(posedge clk) disable iff (rst) ecc_read |->
+      command_decoded && request_opcode == OP_READ_ECC && decode_status == ST_OK)
+  else $error("node controller: READ_ECC reached the log without being accepted");
+
+  assert property (@(posedge clk) disable iff (rst) command_decoded && decode_status == ST_OK |->
+      ecc_set == (request_opcode == OP_SET_ECC) && ecc_clear == (request_opcode == OP_CLEAR_ECC) &&
+      ecc_read == (request_opcode == OP_READ_ECC))
+  else $error("node controller: accepted ECC command not passed to the log");
+
+  assert property (@(posedge clk) disable iff (rst) ecc_set || ecc_clear |->
+      ecc_slots != '0 && (ecc_slots & ~ECC_SLOTS) == '0 && ecc_slots == request_slots)
+  else $error("node controller: ECC command on an array without ECC");
+
+  assert property (@(posedge clk) disable iff (rst) ecc_read |-> $onehot(
+      request_slots
+  ) && (request_slots & ~ECC_SLOTS) == '0)
+  else $error("node controller: READ_ECC of an array without ECC");
+
+  // The response length is taken from the snapshot in the clock after the read
+  assert property (@(posedge clk) disable iff (rst) ecc_read |=> ecc_snapshot_valid)
+  else $error("node controller: no log snapshot after READ_ECC");
+
+  assert property (@(posedge clk) disable iff (rst) ecc_snapshot_valid |-> $past(ecc_read))
+  else $error("node controller: log snapshot without READ_ECC");
+
   // STREAM HANDSHAKE
   assert property (@(posedge clk) disable iff (rst) rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_flit
@@ -124,6 +231,10 @@ module tmb_node_ctrl_checker
         array_state[s] == ARRAY_STOPPING)
     else $error("node controller: stop of an array that is not running");
 
+    assert property (@(posedge clk) disable iff (rst) ra_run[s] |-> run_raw_view[s] &&
+        !run_ecc_view[s])
+    else $error("node controller: analysis run after a run that is not raw");
+
     // An accepted STOP must leave the array stopped, never DONE
     logic stop_owed;
 
@@ -141,6 +252,11 @@ module tmb_node_ctrl_checker
     else $error("node controller: a STOP answered as acted ended in DONE");
   end
 
+  // The ECC view is refused on arrays without ECC and together with the raw view
+  assert property (@(posedge clk) disable iff (rst)
+      (start_pulse & run_ecc_view & (~ECC_SLOTS | run_raw_view)) == '0)
+  else $error("node controller: ECC-view run started on a plain array or in the raw view");
+
   assert property (@(posedge clk) disable iff (rst) $onehot0(repair_write_pulse))
   else $error("node controller: repair write to several arrays");
 
@@ -150,25 +266,37 @@ module tmb_node_ctrl_checker
 endmodule
 
 bind tmb_node_ctrl tmb_node_ctrl_checker node_ctrl_checker (
-    .clk               (clk),
-    .rst               (rst),
-    .command_decoded   (ctrl_state == CTRL_DECODE),
-    .request_seq       (request_seq),
-    .request_opcode    (request_opcode),
-    .busy              (ctrl_state != CTRL_RECEIVE),
-    .scan_hold         (scan_hold),
-    .rsp_valid         (rsp_out.valid),
-    .rsp_ready         (rsp_out.ready),
-    .rsp_flit          (rsp_out.flit),
-    .array_state       (array_state),
-    .start_pulse       (start_pulse),
-    .stop_pulse        (stop_pulse),
-    .resume_pulse      (resume_pulse),
-    .clear_pulse       (clear_pulse),
+    .clk(clk),
+    .rst(rst),
+    .command_decoded(ctrl_state == CTRL_DECODE),
+    .request_seq(request_seq),
+    .request_opcode(request_opcode),
+    .busy(ctrl_state != CTRL_RECEIVE),
+    .scan_hold(scan_hold),
+    .rsp_valid(rsp_out.valid),
+    .rsp_ready(rsp_out.ready),
+    .rsp_flit(rsp_out.flit),
+    .array_state(array_state),
+    .start_pulse(start_pulse),
+    .stop_pulse(stop_pulse),
+    .resume_pulse(resume_pulse),
+    .clear_pulse(clear_pulse),
     .repair_write_pulse(repair_write_pulse),
-    .config_write      (execute_ok && request_opcode == OP_CONFIG_ALG),
-    .pop               (pop_pulse),
-    .pop_count         (fail_ctrl.pop_count),
-    .read_slot         (fail_ctrl.read_slot),
-    .occupancy         (fail_ctrl.occupancy)
+    .config_write(execute_ok && request_opcode == OP_CONFIG_ALG),
+    .pop(pop_pulse),
+    .pop_count(fail_ctrl.pop_count),
+    .read_slot(fail_ctrl.read_slot),
+    .occupancy(fail_ctrl.occupancy),
+    .decode_status(decode_status),
+    .request_slots(request_slots),
+    .run_raw_view(raw_view),
+    .run_ecc_view({
+      run_flags[3].ecc_view, run_flags[2].ecc_view, run_flags[1].ecc_view, run_flags[0].ecc_view
+    }),
+    .ra_run(ra_run),
+    .ecc_set(ecc.set),
+    .ecc_clear(ecc.clear),
+    .ecc_read(ecc.read),
+    .ecc_slots(ecc.slots),
+    .ecc_snapshot_valid(ecc.snapshot_valid)
 );

@@ -1,11 +1,13 @@
-// Cover points of tmb_top: parallel-port words in the first clock after each reset.
+// Cover points of tmb_top: words after each reset, and the ECC interrupt and status bits.
 module tmb_top_cover (
     input logic clk,
     input logic rst,
     input logic boot_done,
     input logic tap_reset,
     input logic port_in_valid,
-    input logic port_in_ready
+    input logic port_in_ready,
+    input logic irq_ecc,
+    input logic ecc_uncorrectable
 );
 
   logic take;
@@ -23,13 +25,29 @@ module tmb_top_cover (
   cp_parallel_word_after_tap_reset :
   cover property (@(posedge clk) disable iff (rst) $past(tap_reset) && take);
 
+  // ECC INTERRUPT AND STATUS
+  cp_irq_ecc_rise :
+  cover property (@(posedge clk) disable iff (rst) irq_ecc && !$past(irq_ecc));
+
+  // CLEAR_ECC is the only way down short of a core reset
+  cp_irq_ecc_fall :
+  cover property (@(posedge clk) disable iff (rst) !irq_ecc && $past(irq_ecc));
+
+  cp_status_ecc_uncorrectable :
+  cover property (@(posedge clk) disable iff (rst) ecc_uncorrectable);
+
+  cp_irq_ecc_without_uncorrectable :
+  cover property (@(posedge clk) disable iff (rst) irq_ecc && !ecc_uncorrectable);
+
 endmodule
 
 bind tmb_top tmb_top_cover cover_points (
-    .clk          (clk),
-    .rst          (rst),
-    .boot_done    (boot_done),
-    .tap_reset    (tap_reset),
-    .port_in_valid(port_in_valid),
-    .port_in_ready(port_in_ready)
+    .clk              (clk),
+    .rst              (rst),
+    .boot_done        (boot_done),
+    .tap_reset        (tap_reset),
+    .port_in_valid    (port_in_valid),
+    .port_in_ready    (port_in_ready),
+    .irq_ecc          (irq_ecc),
+    .ecc_uncorrectable(ecc_uncorrectable_seen)
 );
