@@ -42,15 +42,16 @@ module tmb_ecc_write
   // INJECTION
   // Positions are stored columns before the steering, so a flip also follows its column into a
   // spare column.
-  function automatic logic injected(logic [ECC_COLUMN_BITS-1:0] column);
-    return (inject_valid[0] && inject_column[0] == column) ||
-        (inject_valid[1] && inject_column[1] == column);
+  function automatic logic injected(logic [POSITIONS-1:0] valid,
+                                    logic [POSITIONS-1:0][ECC_COLUMN_BITS-1:0] position,
+                                    logic [ECC_COLUMN_BITS-1:0] column);
+    return (valid[0] && position[0] == column) || (valid[1] && position[1] == column);
   endfunction
 
   logic [WIDTH-1:0] flip;
 
   for (genvar c = 0; c < WIDTH; c++) begin : g_flip
-    assign flip[c] = inject_write && injected(ECC_COLUMN_BITS'(c));
+    assign flip[c] = inject_write && injected(inject_valid, inject_column, ECC_COLUMN_BITS'(c));
   end
 
   assign physical[WIDTH-1:0] = stored ^ flip;
@@ -79,7 +80,9 @@ module tmb_ecc_write
       assign check_select[j] = spare[k].valid && spare[k].col == COL_BITS'(Column);
     end
 
-    assign spare_flip = inject_write && spare[k].valid && injected(spare[k].col);
+    assign spare_flip = inject_write && spare[k].valid && injected(
+        inject_valid, inject_column, spare[k].col
+    );
     assign physical[WIDTH+k] = ((|(data & data_select)) || (|(check & check_select))) ^ spare_flip;
   end
 
