@@ -267,6 +267,8 @@ void Harness::at_cycle(uint64_t cycle, std::function<void()> action) {
 
 void Harness::every_cycle(std::function<void()> action) { hooks_.push_back(std::move(action)); }
 
+void Harness::before_edge(std::function<void()> action) { edge_hooks_.push_back(std::move(action)); }
+
 void Harness::clock_rise() {
   // Values seen by the design at this edge
   const bool in_transfer = top_->port_in_valid && top_->port_in_ready;
@@ -295,6 +297,7 @@ void Harness::clock_rise() {
   reset_edges_ = reset_low ? reset_edges_ + 1 : 0;
 
   sample_scan_before();
+  for (auto& hook : edge_hooks_) hook();
   SramRegistry::get().set_cycle(cycle_ + 1);
   top_->clk = 1;
   eval();
@@ -534,6 +537,27 @@ bool Harness::func_read_corrected(int array) const { return get_bits(top_->func_
 
 bool Harness::func_read_uncorrectable(int array) const {
   return get_bits(top_->func_read_uncorrectable, array, 1);
+}
+
+bool Harness::func_read_enabled(int array) const { return get_bits(top_->func_read, array, 1); }
+
+uint32_t Harness::func_read_address(int array) const {
+  return static_cast<uint32_t>(get_bits(top_->func_read_addr, array * kRowBits, kRowBits));
+}
+
+bool Harness::func_write_enabled(int array) const { return get_bits(top_->func_write, array, 1); }
+
+uint32_t Harness::func_write_address(int array) const {
+  return static_cast<uint32_t>(get_bits(top_->func_write_addr, array * kRowBits, kRowBits));
+}
+
+RowBits Harness::func_write_value(int array) const {
+  RowBits data{};
+  for (int low = 0; low < kDataBits; low += 64) {
+    const int width = std::min(64, kDataBits - low);
+    data[low / 64] = get_bits(top_->func_write_data, array * kDataBits + low, width);
+  }
+  return data;
 }
 
 // FUSE MACRO MODEL

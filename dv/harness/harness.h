@@ -143,6 +143,7 @@ class Harness {
   static constexpr uint64_t kClockPeriodPs = 2353;
   void at_cycle(uint64_t cycle, std::function<void()> action);  // runs after that rising edge
   void every_cycle(std::function<void()> action);               // after every rising edge
+  void before_edge(std::function<void()> action);               // just before every rising edge
 
   // RESETS
   void set_rst_n(bool value);
@@ -177,6 +178,12 @@ class Harness {
   bool test_active(int array) const;
   bool func_read_corrected(int array) const;
   bool func_read_uncorrectable(int array) const;
+  // The functional inputs as driven now, which the design takes at the next rising edge
+  bool func_read_enabled(int array) const;
+  uint32_t func_read_address(int array) const;
+  bool func_write_enabled(int array) const;
+  uint32_t func_write_address(int array) const;
+  RowBits func_write_value(int array) const;
 
   // STATUS PINS
   bool boot_done() const;
@@ -259,6 +266,7 @@ class Harness {
 
   std::multimap<uint64_t, std::function<void()>> scheduled_;
   std::vector<std::function<void()>> hooks_;
+  std::vector<std::function<void()>> edge_hooks_;
   std::vector<std::string> failures_;
   std::map<std::string, int> repeats_;  // printed errors by text, to cut floods
   size_t assembler_errors_seen_ = 0;

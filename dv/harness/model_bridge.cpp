@@ -19,6 +19,9 @@ constexpr uint32_t kFifoDepth = TMB_FAIL_FIFO_DEPTH;
 // Operations between a read's issue and its compare, the reservation loop bound of the specification
 constexpr uint64_t kCompareWindow = 8;
 
+// The ECC view's compare ends one clock later
+uint64_t compare_window(const ArrayModel& target) { return kCompareWindow + (target.run.ecc_view ? 1 : 0); }
+
 bool framer_status(uint32_t status) {
   return status == TMB_ST_DUPLICATE || status == TMB_ST_CRC_ERROR || status == TMB_ST_HEADER_ERROR ||
          status == TMB_ST_SEQ_ERROR || status == TMB_ST_ADDR_ERROR || status == TMB_ST_TIMEOUT;
@@ -103,13 +106,26 @@ ModelBridge::ModelBridge(Harness& harness_in) : harness(harness_in) {
     const SlotDesc& want = build_.slot[slot];
     same_build = seen.two_port == want.two_port && seen.depth == want.depth && seen.addr_bits == want.addr_bits &&
                  seen.width == want.width && seen.latency == want.latency &&
-                 seen.register_file == want.register_file && (!want.register_file || seen.rf_bank == want.rf_bank);
+                 seen.register_file == want.register_file && (!want.register_file || seen.rf_bank == want.rf_bank) &&
+                 seen.ecc == want.ecc;
   }
   harness.require(same_build, "the build package of the design differs from the model's " + build_.name + " build");
 
+  const int arrays = build_.arrays();
+  sampled_.assign(arrays, Sampled{});
+  reads_.assign(arrays, {});
+  shown_.assign(arrays, std::nullopt);
+  repair_windows_.assign(arrays, {});
+  staged_.assign(arrays, {});
+  repair_before_reset_.assign(arrays, RepairRegister{});
   make_model();
+  for (int node = 0; node < build_.nodes; node++) {
+    trackers_.push_back(std::make_unique<EccTracker>(node, model_->nodes[node]->ecc_slots()));
+  }
   verbose = std::getenv("TMB_BRIDGE_VERBOSE") != nullptr;
   harness.every_cycle([this] { poll(); });
+  harness.before_edge([this] { before_edge(); });
+  harness.every_cycle([this] { after_edge(); });
 }
 
 void ModelBridge::make_model() {
@@ -129,6 +145,8 @@ void ModelBridge::make_model() {
     return std::unique_ptr<ArrayMemory>(std::move(memory));
   });
   std::copy(std::begin(fuses), std::end(fuses), std::begin(model_->fuse));
+  // The bridge places the test events of ECC-view runs in time
+  for (auto& node : model_->nodes) node->ecc_deferred = true;
   model_->chain_capture = scan_capture_cells;
   sync_chains();
   model_->boot();
@@ -165,6 +183,10 @@ void ModelBridge::power_up(bool wait_for_boot) {
   harness.drop_port_in();
   outstanding_[0].clear();
   outstanding_[1].clear();
+  for (int index = 0; index < build_.arrays(); index++) repair_before_reset_[index] = repair_at(index);
+  for (auto& tracker : trackers_) tracker->reset();
+  for (auto& queue : staged_) queue.clear();
+  for (auto& windows : repair_windows_) windows.clear();
   harness.power_up();
   budget_open_ = 0;
   make_model();
@@ -181,6 +203,10 @@ void ModelBridge::core_reset_assert() {
   poll();
   harness.drop_port_in();
   harness.set_rst_n(false);
+  for (int index = 0; index < build_.arrays(); index++) repair_before_reset_[index] = repair_at(index);
+  for (auto& tracker : trackers_) tracker->reset();
+  for (auto& queue : staged_) queue.clear();
+  for (auto& windows : repair_windows_) windows.clear();
 
   // The reset is synchronized, so the last word of a response can still leave at the first edge
   harness.step();
@@ -228,6 +254,8 @@ void ModelBridge::forget_outstanding(int port) {
   std::deque<Outstanding>& list = outstanding_[port];
   stale_allowance_[port] += list.size();
   for (const Outstanding& item : list) {
+    answer_tracked(item, std::nullopt);
+    close_repair_windows(item);
     if (!item.budget_check) continue;
     budget_open_--;
     harness.check(false, "the answer to " + item.request.describe() +
@@ -409,6 +437,8 @@ void ModelBridge::take_response(int port, const Packet& response, uint64_t cycle
   Outstanding item = std::move(list[match]);
   list.erase(list.begin() + match);
   compare(item, response);
+  answer_tracked(item, response);
+  close_repair_windows(item);
   compared_++;
   if (verbose) harness.note(std::string(port_name) + " " + response.describe());
   received_[port][{opcode, static_cast<uint8_t>(seq)}].push_back({response, cycle});
@@ -446,9 +476,18 @@ void ModelBridge::execute(Outstanding& item) {
                                               "decides, so the model cannot predict it");
   }
 
+  prepare_ecc_run(request);
+  std::vector<RepairRegister> repair_before;
+  for (int index = 0; index < build_.arrays(); index++) repair_before.push_back(repair_at(index));
+
   item.prediction = model_->execute(request);
   item.prediction.port = item.port;
   item.executed = true;
+  open_repair_windows(item, repair_before);
+  for (int node : item.nodes) {
+    if (node >= 0 && node < build_.nodes && !model_->nodes[node]->ecc_run_items.empty()) place_ecc_run(node, item.queued);
+  }
+  track_command(item);
   if (verbose && (opcode == TMB_OP_SET_BUDGET || opcode == TMB_OP_READ_POWER)) {
     harness.note("model at " + request.describe() + ": " + describe_power() + ", answer " + item.prediction.describe());
   }
@@ -559,6 +598,19 @@ void ModelBridge::compare(const Outstanding& item, const Packet& seen) {
     case TMB_OP_READ_COUNTERS: compare_counters(item, seen); return;
     case TMB_OP_STOP: compare_stop(const_cast<Outstanding&>(item), seen); return;
     case TMB_OP_READ_RA: compare_read_ra(item, seen); return;
+    case TMB_OP_READ_ECC:
+      // The entries and counts depend on when events arrived, which the node's ECC tracker judges
+      if (item.prediction.status() == TMB_ST_OK && seen.status() == TMB_ST_OK) {
+        if (check_header(item.prediction, seen, false)) {
+          const size_t count = seen.payload.empty() ? 0 : (seen.payload[0] & TMB_ECC_COUNT_MASK);
+          harness.check(seen.payload.size() == TMB_ECC_HEAD_WORDS + TMB_ECC_ENTRY_WORDS * count,
+                        where + " has " + std::to_string(seen.payload.size()) + " payload words for " +
+                            std::to_string(count) + " entries");
+        }
+        return;
+      }
+      same(item.prediction, seen, where);
+      return;
     case TMB_OP_SCAN_READ:
       if (!item.scan_reports.empty()) {
         compare_scan_read(item, seen);
@@ -608,7 +660,9 @@ void ModelBridge::compare_status(const Outstanding& item, const Packet& seen) {
     return;
   }
   if (!check_header(want, seen, true)) return;
-  harness.check(seen.payload[0] == want.payload[0],
+  // The ECC bits depend on when events arrived, which the node's ECC tracker judges
+  const uint32_t ecc_bits = TMB_NODE_ECC_ALARM | TMB_NODE_ECC_UNCORRECTABLE;
+  harness.check((seen.payload[0] & ~ecc_bits) == (want.payload[0] & ~ecc_bits),
                 where + " node word " + hex_word(seen.payload[0]) + ", expected " + hex_word(want.payload[0]));
   for (int slot = 0; slot < build_.slots; slot++) {
     const int index = static_cast<int>(item.request.dest()) * build_.slots + slot;
@@ -699,7 +753,7 @@ void ModelBridge::check_failing_prefix(int index, const uint32_t* seen_words, co
     }
     const bool spare_row = target.run.raw_view && record.spare;
     rows.insert({record.element, spare_row ? -1 - record.row : record.row});
-    columns = columns | record.syndrome;
+    columns = columns | record.column_bits();
   }
   const uint32_t want_rows = std::min<uint32_t>(static_cast<uint32_t>(rows.size()), 0xFFFF);
   const uint32_t want_columns = std::min<uint32_t>(static_cast<uint32_t>(columns.popcount()), 0xFFFF);
@@ -735,6 +789,8 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
         }
         target.in_flight = false;
         target.timing_stopped = false;
+        // Every test event of the run has reached the log within three clocks of the decode
+        if (target.run.ecc_view) trackers_[node]->close_run(index, harness.cycle() + 3);
         watch.done_seen = true;
         watch.done_cycle = harness.cycle();
         watch.run_cycles = seen[4];
@@ -751,10 +807,11 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
                                              static_cast<int>(field(want[0], 20, 3)), static_cast<int>(field(want[1], 0, 12)));
           for (const Record& record : target.stream) {
             const uint64_t position = op_position(index, record.element, record.op, record.row);
-            cause_ok = cause_ok || (position < point && position + kCompareWindow >= point);
+            cause_ok = cause_ok || (position < point && position + compare_window(target) >= point);
           }
         }
         if (at_point && cause_ok) {
+          if (target.run.ecc_view) trackers_[node]->close_run(index, harness.cycle() + 3);
           watch.exact_stop_seen = true;
           watch.exact_stops++;
           watch.exact_cause = seen_cause;
@@ -805,7 +862,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
       if (target.run.stop_on_fail) {
         const uint64_t end = op_position(index, static_cast<int>(run_elements(index).size()), 0, 0);
         for (const Record& record : target.stream) {
-          late_fail = late_fail || op_position(index, record.element, record.op, record.row) + kCompareWindow >= end;
+          late_fail = late_fail || op_position(index, record.element, record.op, record.row) + compare_window(target) >= end;
         }
       }
       stop_fields_ok = (model_final && seen_cause == field(want[0], 8, 3)) ||
@@ -826,7 +883,7 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
     };
     static const Field fields[] = {
         {"state", 0, 0, 3},           {"failed", 0, 3, 1},         {"run flags", 0, 4, 3},
-        {"reserved", 0, 7, 1},        {"reserved", 0, 11, 1},      {"occupancy", 0, 12, 4},
+        {"ECC view", 0, 7, 1},        {"reserved", 0, 11, 1},      {"occupancy", 0, 12, 4},
         {"reserved", 0, 23, 9},       {"reserved", 1, 12, 4},      {"dropped", 1, 16, 16},
         {"failing reads", 2, 0, 16},  {"failing rows", 2, 16, 16}, {"failing columns", 3, 0, 16},
         {"reserved", 3, 16, 16},
@@ -863,12 +920,12 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
   }
 
   // Timing-dependent state: properties only
-  const uint32_t flags = (7u << 4);
+  const uint32_t flags = (15u << 4);
   harness.check((seen[0] & flags) == (want[0] & flags),
                 where + " run flags " + hex_word(seen[0]) + ", expected " + hex_word(want[0]));
   harness.check(!(seen[0] & 8u) || (want[0] & 8u), where + " has failed set where the model has no fail");
   harness.check(field(seen[0], 12, 4) <= kFifoDepth, where + " FIFO occupancy " + std::to_string(field(seen[0], 12, 4)));
-  harness.check((seen[0] & 0xFF800880u) == 0 && (seen[1] & 0xF000u) == 0 &&
+  harness.check((seen[0] & 0xFF800800u) == 0 && (seen[1] & 0xF000u) == 0 &&
                     (seen[3] >> 16) == 0,
                 where + " reserved bits set: " + hex_word(seen[0]) + " " + hex_word(seen[1]) + " " + hex_word(seen[3]));
   harness.check(field(seen[1], 16, 16) <= field(want[1], 16, 16) && field(seen[2], 0, 16) <= field(want[2], 0, 16) &&
@@ -1387,6 +1444,16 @@ bool ModelBridge::stream_complete(int index, std::string& reason) {
 
 void ModelBridge::finish() {
   poll();
+  for (auto& tracker : trackers_) tracker->advance(kOpenEnd - 1);
+  collect_tracker_messages();
+  if (functional_checks) {
+    harness.note("functional traffic: " + std::to_string(functional_stats_.reads) + " reads (" +
+                 std::to_string(functional_stats_.reads_checked) + " compared), " +
+                 std::to_string(functional_stats_.writes) + " writes (" +
+                 std::to_string(functional_stats_.writes_checked) + " compared), " +
+                 std::to_string(functional_stats_.events) + " ECC events, " + std::to_string(functional_stats_.ignored) +
+                 " requests ignored under test_active");
+  }
   if (budget_timing_ > 0) {
     harness.note(std::to_string(budget_timing_) + " SET_BUDGET answer(s) whose outcome timing decided");
   }

@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "ecc_tracker.h"
 #include "harness.h"
 #include "tap_driver.h"
 #include "tmb_model.h"
@@ -85,6 +86,8 @@ struct Outstanding {
   std::vector<bool> started_before;  // READ_POWER: arrays started and not seen done when it was executed
   std::optional<BudgetCheck> budget_check;  // SET_BUDGET whose outcome the model left to timing
   std::vector<uint64_t> earliest_done;      // and the earliest DONE of each array when it was executed
+  std::map<int, uint64_t> tracked;          // ECC tracker command of each node it reaches
+  uint64_t repair_window = 0;               // repair windows it opened
 };
 
 // A port's nine counters in the model after a word, keyed by the parallel port's word count or by the
@@ -97,6 +100,43 @@ struct CounterState {
 struct Received {
   Packet packet;
   uint64_t cycle = 0;
+};
+
+// A window in which a repair register may be written, from the request's entry to its answer
+struct RepairWindow {
+  uint64_t low = 0;
+  uint64_t high = kOpenEnd;
+  RepairRegister before;
+  RepairRegister after;
+  uint64_t command = 0;  // request id, to close the window at the answer
+};
+
+// A functional read taken by the RAM, waiting for its data at the port
+struct FunctionalRead {
+  uint64_t presented = 0;  // cycle of the edge that took it
+  uint64_t due = 0;        // cycle after whose edge the data is at the port
+  uint32_t row = 0;
+  bool spare_hit = false;
+  Bits physical;  // what the RAM returned to the read
+  bool have_physical = false;
+  FunctionalResult result;    // under the register in force
+  FunctionalResult previous;  // under the register before an open repair window
+  bool have_previous = false;
+  bool previous_spare = false;
+  bool uncertain = false;     // a repair window overlaps it
+  bool near_reset = false;    // within a core reset or boot: no event, data not checked
+  bool near_active = false;   // data zeroed by test_active: its event is left open
+  bool active_at_due = false;
+  FunctionalResult seen;      // what the port showed when the data was due
+};
+
+struct FunctionalStats {
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t reads_checked = 0;   // data and flags compared at the port
+  uint64_t writes_checked = 0;  // stored word compared in the RAM model
+  uint64_t events = 0;          // syndrome events given to the ECC tracker
+  uint64_t ignored = 0;         // requests while test_active was high
 };
 
 // Connects the reference model to the harness. Every word sent through the bridge also goes to the
@@ -178,6 +218,35 @@ class ModelBridge {
   const std::vector<Record>& model_stream(int index);
   bool stream_complete(int index, std::string& reason);
 
+  // FUNCTIONAL TRAFFIC
+  // Drives the functional ports of an array for the next clock. The values stay until changed, as the
+  // pins do, so a read held high reads in every clock. data holds D bits on an ECC array and W bits on
+  // the others. Any of these turns the functional checks on.
+  void drive(int index, bool read, uint32_t read_row, bool write, uint32_t write_row, const Bits& data = Bits{});
+  void drive_read(int index, uint32_t row) { drive(index, true, row, false, 0); }
+  void drive_write(int index, uint32_t row, const Bits& data) { drive(index, false, 0, true, row, data); }
+  void drive_idle(int index) { drive(index, false, 0, false, 0); }
+  void drive_idle_all();
+  // With the checks on, the bridge samples every array's functional pins before each rising edge,
+  // however they were driven, and checks the RAM accesses, the read data and flags, and the ECC events
+  bool functional_checks = false;
+  const FunctionalStats& functional_stats() const { return functional_stats_; }
+  // Cycle, after its edge, at which the data of a read taken at the edge of cycle c is at the port:
+  // c + L - 1, or c + L on an ECC array
+  uint64_t read_due(int index, uint64_t taken) const;
+  // The data and flags the port must show now, when they are defined
+  std::optional<FunctionalResult> expected_read(int index) const;
+
+  // ECC STATE
+  EccTracker& ecc(int node) { return *trackers_.at(node); }
+  bool ecc_settled(int node) const { return trackers_.at(node)->settled(); }
+  // The node's ECC state once settled; otherwise one of the states that timing still allows
+  const EccNodeState& ecc_state(int node) const { return trackers_.at(node)->state(); }
+  // STATUS bits 7:6 (ECC alarm, uncorrectable count) that a TAP capture must show when every node's
+  // ECC state has held since the cycle given, which lies before the twelfth TCK edge ahead of the capture
+  std::optional<uint32_t> tap_status_ecc_bits(uint64_t since) const;
+  bool check_irq_ecc = true;  // irq_ecc in every clock in which the model decides it
+
   // COMPARISON LOG
   uint64_t compared() const { return compared_; }
   uint64_t refused_words() const { return refused_; }  // TAP words repeated because in_ready was 0
@@ -217,6 +286,22 @@ class ModelBridge {
   std::string describe_power();
   uint64_t op_position(int index, int element, int op, int row) const;
   const std::vector<uint32_t>& run_elements(int index) const;
+  void before_edge();
+  void after_edge();
+  void check_write(int index, uint64_t cycle, uint32_t row, const Bits& data);
+  void take_read(int index, uint64_t cycle, uint32_t row);
+  void finish_read(int index, FunctionalRead& read);
+  void place_ecc_run(int node, uint64_t queued);
+  void prepare_ecc_run(const Packet& request);
+  void place_staged(int index, uint64_t cycle);
+  void open_repair_windows(Outstanding& item, const std::vector<RepairRegister>& before);
+  void close_repair_windows(const Outstanding& item);
+  void track_command(Outstanding& item);
+  void answer_tracked(const Outstanding& item, const std::optional<Packet>& seen);
+  void collect_tracker_messages();
+  void check_irq();
+  RepairRegister repair_at(int index) const;
+  bool repair_open(int index, uint64_t from, uint64_t to) const;
 
   BuildConfig build_;
   std::unique_ptr<Model> model_;
@@ -239,6 +324,33 @@ class ModelBridge {
   uint64_t refused_ = 0;
   int budget_open_ = 0;  // SET_BUDGET requests whose outcome is left to timing and not yet answered
   uint64_t budget_timing_ = 0;
+
+  // Functional traffic and ECC
+  struct Sampled {
+    bool read = false;
+    uint32_t read_row = 0;
+    bool write = false;
+    uint32_t write_row = 0;
+    Bits data;
+    bool active = false;  // test_active as the design saw it at the edge
+  };
+  std::vector<Sampled> sampled_;
+  std::vector<std::deque<FunctionalRead>> reads_;
+  std::vector<std::optional<FunctionalResult>> shown_;  // what the port must hold, when defined
+  std::vector<std::vector<RepairWindow>> repair_windows_;
+  uint64_t next_window_ = 1;
+  struct Staged {
+    bool window = false;  // a read across a repair change, placed once the change is known
+    FunctionalRead read;
+    EccItem item;
+  };
+  std::vector<std::deque<Staged>> staged_;
+  std::vector<RepairRegister> repair_before_reset_;
+  std::vector<std::unique_ptr<EccTracker>> trackers_;
+  FunctionalStats functional_stats_;
+  uint64_t reset_low_cycle_ = 0;   // latest cycle rst_n was low
+  uint64_t boot_done_cycle_ = 0;   // first cycle boot_done was seen high after it
+  std::vector<bool> irq_history_;
 };
 
 // FORMAT HELPERS

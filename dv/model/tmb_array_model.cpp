@@ -11,7 +11,9 @@ std::vector<uint32_t> Record::words() const {
   result[0] = (static_cast<uint32_t>(slot) << TMB_RECORD_SLOT_SHIFT) |
               (static_cast<uint32_t>(element) << TMB_RECORD_ELEMENT_SHIFT) |
               (static_cast<uint32_t>(op) << TMB_RECORD_OP_SHIFT) | (spare ? TMB_RECORD_SPARE : 0) |
-              (register_file ? TMB_RECORD_REGISTER_FILE : 0) | (static_cast<uint32_t>(row) & TMB_RECORD_ROW_MASK);
+              (register_file ? TMB_RECORD_REGISTER_FILE : 0) | (static_cast<uint32_t>(row) & TMB_RECORD_ROW_MASK) |
+              ((static_cast<uint32_t>(ecc_result[0]) & TMB_RECORD_ECC_RESULT_MASK) << TMB_RECORD_ECC_RESULT0_SHIFT) |
+              ((static_cast<uint32_t>(ecc_result[1]) & TMB_RECORD_ECC_RESULT_MASK) << TMB_RECORD_ECC_RESULT1_SHIFT);
   if (register_file) result[1] = (static_cast<uint32_t>(vreg) << 8) | static_cast<uint32_t>(vector_element);
   for (int i = 0; i < 5; i++) result[2 + i] = syndrome.word[i];
   return result;
@@ -28,7 +30,17 @@ Record Record::from_words(const uint32_t* words) {
   record.vreg = (words[1] >> 8) & 0xFF;
   record.vector_element = words[1] & 0xFF;
   for (int i = 0; i < 5; i++) record.syndrome.word[i] = words[2 + i];
+  record.ecc_result[0] = static_cast<int>((words[0] >> TMB_RECORD_ECC_RESULT0_SHIFT) & TMB_RECORD_ECC_RESULT_MASK);
+  record.ecc_result[1] = static_cast<int>((words[0] >> TMB_RECORD_ECC_RESULT1_SHIFT) & TMB_RECORD_ECC_RESULT_MASK);
   return record;
+}
+
+// An ECC-view record whose code words both decoded clean has zero code syndromes in word 6, so the word
+// is cleared only when a result is set
+Bits Record::column_bits() const {
+  Bits bits = syndrome;
+  if (ecc_result[0] != TMB_ECC_NONE || ecc_result[1] != TMB_ECC_NONE) bits.word[TMB_RECORD_ECC_SYNDROME_WORD - 2] = 0;
+  return bits;
 }
 
 std::string Record::describe() const {
@@ -36,7 +48,11 @@ std::string Record::describe() const {
   std::snprintf(text, sizeof text, "slot=%d element=%d op=%d row=%d%s%s v%d[%d] syndrome=%s", slot, element, op,
                 row, spare ? " spare" : "", register_file ? " rf" : "", vreg, vector_element,
                 syndrome.hex().c_str());
-  return text;
+  std::string result = text;
+  if (ecc_result[0] || ecc_result[1]) {
+    result += " ecc results " + std::to_string(ecc_result[0]) + "," + std::to_string(ecc_result[1]);
+  }
+  return result;
 }
 
 std::vector<uint32_t> RepairRegister::words() const {
@@ -60,6 +76,57 @@ RepairRegister RepairRegister::from_words(uint32_t word0, uint32_t word1) {
   repair.col_valid[0] = word1 & TMB_REPAIR_COL0_VALID;
   repair.col[0] = word1 & TMB_REPAIR_COL_MASK;
   return repair;
+}
+
+// FUNCTIONAL PATH
+int spare_row_of(const RepairRegister& repair, int row) {
+  if (repair.row_valid[0] && repair.row[0] == row) return 0;
+  if (repair.row_valid[1] && repair.row[1] == row) return 1;
+  return -1;
+}
+
+static int physical_column_of(const RepairRegister& repair, int width, int logical) {
+  if (repair.col_valid[0] && repair.col[0] == logical) return width;
+  if (repair.col_valid[1] && repair.col[1] == logical) return width + 1;
+  return logical;
+}
+
+// Logical columns to physical: data columns in place, spare column k takes the bit it replaces
+static Bits steer_to_physical(const RepairRegister& repair, int width, const Bits& logical) {
+  Bits physical = logical.masked(width);
+  for (int k = 0; k < 2; k++) {
+    if (repair.col_valid[k]) physical.set(width + k, logical.get(repair.col[k]));
+  }
+  return physical;
+}
+
+static Bits steer_to_logical(const RepairRegister& repair, int width, const Bits& physical) {
+  Bits logical;
+  for (int column = 0; column < width; column++) {
+    logical.set(column, physical.get(physical_column_of(repair, width, column)));
+  }
+  return logical;
+}
+
+Bits functional_stored_word(const SlotDesc& desc, const RepairRegister& repair, const Bits& data, const Bits& flips) {
+  const Bits logical = desc.ecc ? ecc_encode(data.masked(desc.data_width()), ecc_code_words(desc.width)) ^ flips
+                                : data.masked(desc.width);
+  return steer_to_physical(repair, desc.width, logical.masked(desc.width));
+}
+
+FunctionalResult functional_result(const SlotDesc& desc, const RepairRegister& repair, const Bits& physical) {
+  FunctionalResult result;
+  const Bits logical = steer_to_logical(repair, desc.width, physical);
+  if (!desc.ecc) {
+    result.data = logical;
+    return result;
+  }
+  result.decoded = ecc_decode(logical, ecc_code_words(desc.width));
+  result.data = result.decoded.data;
+  result.corrected = result.decoded.corrected();
+  result.uncorrectable = result.decoded.uncorrectable();
+  result.event = result.decoded.event();
+  return result;
 }
 
 // ARRAY
@@ -168,32 +235,14 @@ Bits ArrayModel::pattern(int row, bool polarity, int width) const {
   return bits;
 }
 
-int ArrayModel::physical_column(int logical) const {
-  if (repair.col_valid[0] && repair.col[0] == logical) return desc.width;
-  if (repair.col_valid[1] && repair.col[1] == logical) return desc.width + 1;
-  return logical;
-}
+int ArrayModel::physical_column(int logical) const { return physical_column_of(repair, desc.width, logical); }
 
 // Logical data to the physical word of a repaired-view write
-Bits ArrayModel::to_physical(const Bits& logical) const {
-  Bits physical = logical.masked(desc.width);
-  for (int k = 0; k < 2; k++) {
-    if (repair.col_valid[k]) physical.set(desc.width + k, logical.get(repair.col[k]));
-  }
-  return physical;
-}
+Bits ArrayModel::to_physical(const Bits& logical) const { return steer_to_physical(repair, desc.width, logical); }
 
-Bits ArrayModel::to_logical(const Bits& physical) const {
-  Bits logical;
-  for (int column = 0; column < desc.width; column++) logical.set(column, physical.get(physical_column(column)));
-  return logical;
-}
+Bits ArrayModel::to_logical(const Bits& physical) const { return steer_to_logical(repair, desc.width, physical); }
 
-int ArrayModel::spare_for(int row) const {
-  if (repair.row_valid[0] && repair.row[0] == row) return 0;
-  if (repair.row_valid[1] && repair.row[1] == row) return 1;
-  return -1;
-}
+int ArrayModel::spare_for(int row) const { return spare_row_of(repair, row); }
 
 Record ArrayModel::make_record(int element, int op, int row, bool spare_row_record, bool spare_flag,
                                const Bits& syndrome) const {
@@ -226,12 +275,21 @@ void ArrayModel::append(const Record& record) {
 
 void ArrayModel::note_compare(const NodeModel& node_model, int element, int op, int row, bool spare_hit,
                               const Bits& main_syndrome, bool spare_valid, const Bits& spare_syndrome,
-                              const Bits& read_data, unsigned bp_pending) {
-  bool main_fail = main_syndrome.any();
+                              const Bits& read_data, unsigned bp_pending, const EccDecoded* ecc) {
+  bool main_fail = main_syndrome.any() || (ecc && ecc->uncorrectable());
   bool spare_fail = spare_valid && spare_syndrome.any();
 
   // Records, main row first
-  if (main_fail) append(make_record(element, op, row, false, spare_hit, main_syndrome));
+  if (main_fail && ecc) {
+    Record record = make_record(element, op, row, false, spare_hit, main_syndrome);
+    for (int k = 0; k < kEccMaxCodeWords; k++) {
+      record.ecc_result[k] = ecc->code[k].result;
+      record.syndrome.word[TMB_RECORD_ECC_SYNDROME_WORD - 2] |= static_cast<uint32_t>(ecc->code[k].syndrome) << (8 * k);
+    }
+    append(record);
+  } else if (main_fail) {
+    append(make_record(element, op, row, false, spare_hit, main_syndrome));
+  }
   if (spare_fail) append(make_record(element, op, row, true, true, spare_syndrome));
 
   // Counters
@@ -256,7 +314,41 @@ void ArrayModel::note_compare(const NodeModel& node_model, int element, int op, 
 
 uint32_t ArrayModel::fail_cols() const { return std::min(column_map.popcount(), 0xFFFF); }
 
-void ArrayModel::run_until_stop(const NodeModel& node_model) {
+// One operation of an ECC-view run: the repaired view through the encoder and the decoder
+void ArrayModel::ecc_view_operation(NodeModel& node_model, int kind, int row, bool polarity, unsigned bp_pending,
+                                    bool& fail_here) {
+  const int code_words = ecc_code_words(desc.width);
+  const int data_width = desc.data_width();
+  const int spare_row = spare_for(row);
+  ArrayMemory& memory = spare_row >= 0 ? *spare : *main;
+  const int physical_row = spare_row >= 0 ? spare_row : row;
+  const Bits data = pattern(row, polarity, data_width);
+  const int element = cursor.element;
+  const int op = cursor.op;
+  auto stored = [&]() { return to_physical((ecc_encode(data, code_words) ^ node_model.ecc_test_write(slot)).masked(desc.width)); };
+  if (kind == TMB_KIND_WRITE) {
+    const Bits word = stored();
+    memory.write(physical_row, word, time);
+    if (spare_row >= 0) main->write(row, word, time);
+    return;
+  }
+  const Bits expected = kind == TMB_KIND_READ ? data : pattern(row, !polarity, data_width);
+  Bits physical;
+  if (kind == TMB_KIND_READ) {
+    physical = memory.read(physical_row, time);
+  } else {
+    const Bits word = stored();
+    physical = memory.read_during_write(physical_row, word, time);
+    if (spare_row >= 0) main->write(row, word, time);
+  }
+  const EccDecoded decoded = ecc_decode(to_logical(physical), code_words);
+  if (decoded.event()) node_model.ecc_test_event(EccEvent::from_read(slot, row, spare_row >= 0, true, decoded));
+  const Bits syndrome = (decoded.data ^ expected).masked(data_width);
+  fail_here = syndrome.any() || decoded.uncorrectable();
+  note_compare(node_model, element, op, row, spare_row >= 0, syndrome, false, Bits{}, decoded.data, bp_pending, &decoded);
+}
+
+void ArrayModel::run_until_stop(NodeModel& node_model) {
   const std::vector<uint32_t>& elements = node_model.elements;
   int count = static_cast<int>(elements.size());
   int width = desc.width;
@@ -293,7 +385,9 @@ void ArrayModel::run_until_stop(const NodeModel& node_model) {
 
     // Operation
     bool fail_here = false;
-    if (run.raw_view) {
+    if (run.ecc_view) {
+      ecc_view_operation(node_model, kind, row, polarity, bp_pending, fail_here);
+    } else if (run.raw_view) {
       Bits data = pattern(row, polarity, physical_width);
       bool spare_valid = row < 2;
       if (kind == TMB_KIND_WRITE) {
@@ -375,7 +469,7 @@ void ArrayModel::run_until_stop(const NodeModel& node_model) {
 std::vector<uint32_t> ArrayModel::status_words() const {
   uint32_t visible = visible_state();
   uint32_t word0 = visible | ((fail_reads != 0) << 3) | (run.diagnosis << 4) | (run.raw_view << 5) |
-                   (run.stop_on_fail << 6) | (stop_cause << 8) |
+                   (run.stop_on_fail << 6) | (static_cast<uint32_t>(run.ecc_view) << 7) | (stop_cause << 8) |
                    (static_cast<uint32_t>(std::min(fifo_occupancy(), 15)) << 12) |
                    (static_cast<uint32_t>(stop_element) << 16) | (static_cast<uint32_t>(stop_op) << 20);
   uint32_t word1 = (static_cast<uint32_t>(stop_row) & 0xFFF) | (dropped << 16);

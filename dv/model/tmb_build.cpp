@@ -11,7 +11,7 @@ BuildConfig BuildConfig::large() {
   config.slot = {
       {true, 64, 6, 64, 1, true, 0},
       {true, 64, 6, 64, 1, true, 1},
-      {false, 4096, 12, 144, 2, false, 0},
+      {false, 4096, 12, 144, 2, false, 0, true},
       {false, 256, 8, 16, 1, false, 0},
   };
   config.rf_lanes = 16;
@@ -28,7 +28,7 @@ BuildConfig BuildConfig::small() {
   config.slot = {
       {true, 64, 6, 32, 1, true, 0},
       {true, 64, 6, 32, 1, true, 1},
-      {false, 1024, 10, 72, 2, false, 0},
+      {false, 1024, 10, 72, 2, false, 0, true},
       {true, 128, 7, 16, 2, false, 0},
   };
   config.rf_lanes = 4;

@@ -14,6 +14,9 @@ struct SlotDesc {
   int latency;
   bool register_file;
   int rf_bank;
+  bool ecc = false;  // stores (72,64) code words; functional data width D = width / 72 * 64
+
+  int data_width() const { return ecc ? width / 72 * 64 : width; }
 
   int weight() const { return (width + 2) * (two_port ? 2 : 1); }
 };

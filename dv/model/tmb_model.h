@@ -12,6 +12,7 @@
 
 #include "tmb_bits.h"
 #include "tmb_build.h"
+#include "tmb_ecc.h"
 #include "tmb_memory.h"
 #include "tmb_packet.h"
 
@@ -27,8 +28,11 @@ struct Record {
   int row = 0;
   int vreg = 0;
   int vector_element = 0;
-  Bits syndrome;
+  Bits syndrome;  // words 2 to 6; in the ECC view the data syndrome, with the code syndromes in word 6
+  int ecc_result[kEccMaxCodeWords] = {TMB_ECC_NONE, TMB_ECC_NONE};  // ECC view only
 
+  // The bits that count as failing columns
+  Bits column_bits() const;
   std::vector<uint32_t> words() const;
   static Record from_words(const uint32_t* words);
   bool operator==(const Record& other) const { return words() == other.words(); }
@@ -43,7 +47,26 @@ struct RepairRegister {
 
   std::vector<uint32_t> words() const;
   static RepairRegister from_words(uint32_t word0, uint32_t word1);
+  bool operator==(const RepairRegister& other) const { return words() == other.words(); }
+  bool operator!=(const RepairRegister& other) const { return !(*this == other); }
 };
+
+// FUNCTIONAL PATH of an array under a given repair register
+// Spare row serving a logical row, or -1
+int spare_row_of(const RepairRegister& repair, int row);
+// The physical word (W + 2 bits) that a functional write of data stores. An ECC array takes D data
+// bits, encodes them and inverts the stored columns in flips (before the steering).
+Bits functional_stored_word(const SlotDesc& desc, const RepairRegister& repair, const Bits& data,
+                            const Bits& flips = Bits{});
+struct FunctionalResult {
+  Bits data;  // as it appears at func_read_data: W bits, or the D corrected bits of an ECC array
+  bool corrected = false;
+  bool uncorrectable = false;
+  EccDecoded decoded;  // ECC arrays
+  bool event = false;  // a nonzero syndrome in some code word
+};
+// What a functional read returns for the physical word that the RAM gave
+FunctionalResult functional_result(const SlotDesc& desc, const RepairRegister& repair, const Bits& physical);
 
 struct Breakpoint {
   bool valid = false;
@@ -59,6 +82,7 @@ struct RunSettings {
   bool diagnosis = false;
   bool raw_view = false;
   bool stop_on_fail = false;
+  bool ecc_view = false;
   int background = 0;
   uint32_t background_word = 0;
 };
@@ -154,7 +178,7 @@ class ArrayModel {
   void start(const RunSettings& settings);
   void clear();
   // Runs from the cursor to the end or to an address breakpoint
-  void run_until_stop(const NodeModel& node_model);
+  void run_until_stop(NodeModel& node_model);
   std::vector<uint32_t> status_words() const;
   uint32_t visible_state() const;
   // The design may have ended the run, so the array may be DONE and its weight released
@@ -172,11 +196,20 @@ class ArrayModel {
   Bits to_logical(const Bits& physical) const;
   int spare_for(int row) const;
   void append(const Record& record);
+  // ecc is the decode of an ECC-view read, whose record carries the code words' results
   void note_compare(const NodeModel& node_model, int element, int op, int row, bool spare_hit,
                     const Bits& main_syndrome, bool spare_valid, const Bits& spare_syndrome,
-                    const Bits& read_data, unsigned bp_pending);
+                    const Bits& read_data, unsigned bp_pending, const EccDecoded* ecc = nullptr);
   Record make_record(int element, int op, int row, bool spare_row_record, bool spare_flag,
                      const Bits& syndrome) const;
+  void ecc_view_operation(NodeModel& node_model, int kind, int row, bool polarity, unsigned bp_pending,
+                          bool& fail_here);
+};
+
+// Test writes and reads of an ECC-view run as they reach the node's ECC state, in issue order
+struct EccRunItem {
+  bool take = false;  // a test write took a next-write injection
+  EccEvent event;     // otherwise a test read's event
 };
 
 // NODE
@@ -198,6 +231,17 @@ class NodeModel {
   // that derives it from the timing rules; the STOP uses it once and clears it
   uint32_t next_stop_last_issued = 0;
 
+  // ECC state. With ecc_deferred set, the test events and injection takes of ECC-view runs are kept in
+  // ecc_run_items for a caller that places them in time, and do not enter ecc.
+  EccNodeState ecc;
+  bool ecc_deferred = false;
+  std::vector<EccRunItem> ecc_run_items;
+  uint32_t ecc_slots() const;
+  int slot_widths[kEccMaxSlots] = {0, 0, 0, 0};
+  // ECC-view test write and test read event, as a run issues them
+  Bits ecc_test_write(int slot);
+  void ecc_test_event(const EccEvent& event);
+
   Packet execute(const Packet& request);
   bool has_rdw() const;
   // Operations of the configured algorithm on a slot, pauses excluded
@@ -213,6 +257,7 @@ class NodeModel {
   Packet start(const Packet& request);
   Packet set_breakpoint(const Packet& request);
   Packet read_fail(const Packet& request);
+  Packet ecc_command(const Packet& request);
 };
 
 // INGRESS

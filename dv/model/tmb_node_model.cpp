@@ -9,8 +9,59 @@ NodeModel::NodeModel(const BuildConfig& build_config, int node_index, const Memo
     : node(node_index), build(build_config), budget_copy(build_config.budget_reset) {
   for (int slot = 0; slot < build.slots; slot++) {
     arrays.push_back(std::make_unique<ArrayModel>(build, node, slot, factory));
+    if (slot < kEccMaxSlots) slot_widths[slot] = build.slot[slot].width;
   }
   scan.chains.assign(build.chains_per_node, {});
+  ecc = EccNodeState(ecc_slots());
+}
+
+// ECC
+uint32_t NodeModel::ecc_slots() const {
+  uint32_t slots = 0;
+  for (int slot = 0; slot < build.slots && slot < kEccMaxSlots; slot++) {
+    if (build.slot[slot].ecc) slots |= 1u << slot;
+  }
+  return slots;
+}
+
+Bits NodeModel::ecc_test_write(int slot) {
+  const bool taken = ecc.arrays[slot].injection.applies(true) && ecc.arrays[slot].injection.mode == TMB_INJECT_ONCE;
+  const Bits flips = ecc.write(slot, true);
+  if (ecc_deferred && taken) {
+    EccRunItem item;
+    item.take = true;
+    item.event.slot = slot;
+    ecc_run_items.push_back(item);
+  }
+  return flips;
+}
+
+void NodeModel::ecc_test_event(const EccEvent& event) {
+  if (!ecc_deferred) {
+    ecc.event(event);
+    return;
+  }
+  EccRunItem item;
+  item.event = event;
+  ecc_run_items.push_back(item);
+}
+
+// SET_ECC, CLEAR_ECC and READ_ECC are accepted in every array state
+Packet NodeModel::ecc_command(const Packet& request) {
+  const uint32_t opcode = request.opcode();
+  const uint32_t mask = request.slot_mask();
+  const uint32_t status = ecc_command_status(opcode, mask, request.payload, ecc_slots(), slot_widths);
+  if (opcode == TMB_OP_READ_ECC) {
+    if (status != TMB_ST_OK) return answer(request, status, {});
+    return answer(request, TMB_ST_OK, ecc.read(__builtin_ctz(mask), request.payload[0], false));
+  }
+  if (status != TMB_ST_OK) return answer_flags(request, status, 0, mask);
+  if (opcode == TMB_OP_SET_ECC) {
+    ecc.set(mask, request.payload[0], request.payload[1]);
+  } else {
+    ecc.clear(mask);
+  }
+  return answer_flags(request, TMB_ST_OK, mask, 0);
 }
 
 // SCAN
@@ -193,7 +244,9 @@ Packet NodeModel::start(const Packet& request) {
   bool bad = request.payload.size() != 2 || !configured;
   if (!bad) {
     uint32_t flags = request.payload[0];
-    if ((flags >> 6) != 0 || ((flags >> TMB_START_BACKGROUND_SHIFT) & 7) > TMB_BG_WORD) bad = true;
+    if ((flags >> 7) != 0 || ((flags >> TMB_START_BACKGROUND_SHIFT) & 7) > TMB_BG_WORD) bad = true;
+    // The ECC view needs an ECC array and the repaired view
+    if ((flags & TMB_START_ECC_VIEW) && ((flags & TMB_START_RAW_VIEW) || (mask & ~ecc_slots()))) bad = true;
   }
   for (int slot = 0; !bad && slot < build.slots; slot++) {
     if ((mask & (1u << slot)) && !build.slot[slot].two_port && has_rdw()) bad = true;
@@ -210,6 +263,7 @@ Packet NodeModel::start(const Packet& request) {
   settings.diagnosis = flags & TMB_START_DIAGNOSIS;
   settings.raw_view = flags & TMB_START_RAW_VIEW;
   settings.stop_on_fail = flags & TMB_START_STOP_ON_FAIL;
+  settings.ecc_view = flags & TMB_START_ECC_VIEW;
   settings.background = (flags >> TMB_START_BACKGROUND_SHIFT) & 7;
   settings.background_word = request.payload[1];
   for (int slot = 0; slot < build.slots; slot++) {
@@ -350,7 +404,9 @@ Packet NodeModel::execute(const Packet& request) {
     }
 
     case TMB_OP_READ_STATUS: {
-      std::vector<uint32_t> words{static_cast<uint32_t>(node) | (configured ? 1u << 8 : 0) | (budget_copy << 16)};
+      std::vector<uint32_t> words{static_cast<uint32_t>(node) | (configured ? 1u << 8 : 0) |
+                                  (ecc.alarm() ? TMB_NODE_ECC_ALARM : 0u) |
+                                  (ecc.any_uncorrectable() ? TMB_NODE_ECC_UNCORRECTABLE : 0u) | (budget_copy << 16)};
       for (const auto& array : arrays) {
         std::vector<uint32_t> slot_words = array->status_words();
         words.insert(words.end(), slot_words.begin(), slot_words.end());
@@ -437,6 +493,9 @@ Packet NodeModel::execute(const Packet& request) {
     }
 
     case TMB_OP_SCAN_READ: return answer(request, TMB_ST_OK, scan.report());
+    case TMB_OP_SET_ECC:
+    case TMB_OP_CLEAR_ECC:
+    case TMB_OP_READ_ECC: return ecc_command(request);
     default: return answer(request, TMB_ST_NOT_SUPPORTED, {});
   }
 }

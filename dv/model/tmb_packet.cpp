@@ -79,6 +79,9 @@ const char* opcode_name(uint32_t opcode) {
     case TMB_OP_APPLY_RA: return "APPLY_RA";
     case TMB_OP_READ_REPAIR: return "READ_REPAIR";
     case TMB_OP_WRITE_REPAIR: return "WRITE_REPAIR";
+    case TMB_OP_SET_ECC: return "SET_ECC";
+    case TMB_OP_CLEAR_ECC: return "CLEAR_ECC";
+    case TMB_OP_READ_ECC: return "READ_ECC";
     case TMB_OP_SCAN_CONFIG: return "SCAN_CONFIG";
     case TMB_OP_SCAN_DATA: return "SCAN_DATA";
     case TMB_OP_SCAN_READ: return "SCAN_READ";
@@ -139,6 +142,9 @@ OpcodeInfo opcode_info(uint32_t opcode) {
     case TMB_OP_READ_RA: node(false, 2, 0, 3); break;
     case TMB_OP_READ_REPAIR: node(false, 2, 0, 2); break;
     case TMB_OP_WRITE_REPAIR: node(false, 2, 2, 2); break;
+    case TMB_OP_SET_ECC: node(true, 1, 2, 3); break;
+    case TMB_OP_CLEAR_ECC: node(true, 1, 0, 3); break;
+    case TMB_OP_READ_ECC: node(false, 2, 1, 6 + 2 * 8); break;
     case TMB_OP_SCAN_CONFIG: node(true, 0, 2, 3); break;
     case TMB_OP_SCAN_DATA:
       node(true, 0, 256, 0);

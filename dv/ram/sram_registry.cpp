@@ -184,7 +184,16 @@ extern "C" void tmb_ram_read(int handle, int addr, svBitVecVal* data) {
   tmb::SramInstance* instance = instance_of(handle);
   if (!instance) return;
   try {
-    to_dpi(instance->model->read(addr, tmb::SramRegistry::get().cycle()), data);
+    const tmb::RowBits row = instance->model->read(addr, tmb::SramRegistry::get().cycle());
+    to_dpi(row, data);
+    if (tmb::SramRegistry::get().record) {
+      tmb::SramAccess access;
+      access.cycle = tmb::SramRegistry::get().cycle();
+      access.read = true;
+      access.read_addr = addr;
+      access.read_data = row;
+      instance->accesses.push_back(access);
+    }
   } catch (const std::exception& error) {
     tmb::SramRegistry::get().note_error(instance->path + " read: " + error.what());
   }
@@ -195,6 +204,14 @@ extern "C" void tmb_ram_write(int handle, int addr, const svBitVecVal* data) {
   if (!instance) return;
   try {
     instance->model->write(addr, from_dpi(data), tmb::SramRegistry::get().cycle());
+    if (tmb::SramRegistry::get().record) {
+      tmb::SramAccess access;
+      access.cycle = tmb::SramRegistry::get().cycle();
+      access.write = true;
+      access.write_addr = addr;
+      access.write_data = from_dpi(data);
+      instance->accesses.push_back(access);
+    }
   } catch (const std::exception& error) {
     tmb::SramRegistry::get().note_error(instance->path + " write: " + error.what());
   }
@@ -206,9 +223,20 @@ extern "C" void tmb_ram_read_write(int handle, int read_addr, int write_addr,
   tmb::SramInstance* instance = instance_of(handle);
   if (!instance) return;
   try {
-    to_dpi(instance->model->read_during_write(read_addr, write_addr, from_dpi(write_data),
-                                              tmb::SramRegistry::get().cycle()),
-           read_data);
+    const tmb::RowBits row = instance->model->read_during_write(read_addr, write_addr, from_dpi(write_data),
+                                                                tmb::SramRegistry::get().cycle());
+    to_dpi(row, read_data);
+    if (tmb::SramRegistry::get().record) {
+      tmb::SramAccess access;
+      access.cycle = tmb::SramRegistry::get().cycle();
+      access.read = true;
+      access.read_addr = read_addr;
+      access.read_data = row;
+      access.write = true;
+      access.write_addr = write_addr;
+      access.write_data = from_dpi(write_data);
+      instance->accesses.push_back(access);
+    }
   } catch (const std::exception& error) {
     tmb::SramRegistry::get().note_error(instance->path + " read-during-write: " + error.what());
   }

@@ -15,6 +15,18 @@ namespace tmb {
 // "slot" (or "slice"). A path with neither but an indexed "array" scope takes that index as the
 // array number, node * 4 + slot. An instance is a spare-row RAM when a scope below the slot
 // contains "spare".
+// One access of a RAM as its model served it: the address and data the design presented, and the data
+// the model returned to a read
+struct SramAccess {
+  uint64_t cycle = 0;
+  bool read = false;
+  int read_addr = 0;
+  RowBits read_data{};
+  bool write = false;
+  int write_addr = 0;
+  RowBits write_data{};
+};
+
 struct SramInstance {
   std::string path;
   int depth = 0;
@@ -24,6 +36,7 @@ struct SramInstance {
   int slot = -1;
   bool spare = false;
   std::unique_ptr<SramModel> model;
+  std::vector<SramAccess> accesses;  // while the registry records, until the reader takes them
 };
 
 class SramRegistry {
@@ -32,6 +45,7 @@ class SramRegistry {
 
   void reset(uint64_t seed);
   void set_cycle(uint64_t cycle) { cycle_ = cycle; }
+  bool record = false;  // keep every access in its instance's list
   uint64_t cycle() const { return cycle_; }
 
   int add(const std::string& path, int depth, int width, bool two_port);

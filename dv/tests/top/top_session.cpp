@@ -22,6 +22,41 @@ uint32_t start_flags(bool diagnosis, bool raw_view, bool stop_on_fail, uint32_t 
          (stop_on_fail ? TMB_START_STOP_ON_FAIL : 0) | (background << TMB_START_BACKGROUND_SHIFT);
 }
 
+uint32_t inject_word(int column0, bool valid0, int column1, bool valid1, int mode, bool functional, bool test) {
+  EccInjection injection;
+  injection.column[0] = column0;
+  injection.valid[0] = valid0;
+  injection.column[1] = column1;
+  injection.valid[1] = valid1;
+  injection.mode = mode;
+  injection.functional = functional;
+  injection.test = test;
+  return injection.word();
+}
+
+EccRead parse_read_ecc(const Packet& response) {
+  EccRead read;
+  read.response = response;
+  const std::vector<uint32_t>& words = response.payload;
+  if (response.status() != TMB_ST_OK || words.size() < TMB_ECC_HEAD_WORDS) return read;
+  read.count = static_cast<int>(words[0] & TMB_ECC_COUNT_MASK);
+  read.left = static_cast<int>((words[0] >> TMB_ECC_LEFT_SHIFT) & TMB_ECC_COUNT_MASK);
+  read.log_functional = words[0] & TMB_ECC_RESPONSE_LOGGING;
+  read.threshold = words[0] >> TMB_ECC_THRESHOLD_SHIFT;
+  read.corrected = words[1] & TMB_ECC_COUNTER_MASK;
+  read.uncorrectable = words[1] >> TMB_ECC_UNCORRECTABLE_SHIFT;
+  read.not_logged = words[2] & TMB_ECC_COUNTER_MASK;
+  read.next_number = words[2] >> TMB_ECC_NEXT_NUMBER_SHIFT;
+  read.injection = EccInjection::from_word(words[3]);
+  if (words[4] & TMB_ECC_FIRST_VALID) read.first_uncorrectable = EccEvent::from_words(words[4], words[5]);
+  for (int i = 0; i < read.count && TMB_ECC_HEAD_WORDS + 2 * i + 1 < words.size(); i++) {
+    const uint32_t word0 = words[TMB_ECC_HEAD_WORDS + 2 * i];
+    const uint32_t word1 = words[TMB_ECC_HEAD_WORDS + 2 * i + 1];
+    read.entries.push_back({static_cast<uint16_t>(word0 & TMB_ECC_ENTRY_NUMBER_MASK), EccEvent::from_words(word0, word1)});
+  }
+  return read;
+}
+
 std::string join_numbers(const std::vector<int>& values) {
   std::string text;
   for (size_t i = 0; i < values.size(); i++) text += (i ? "," : "") + std::to_string(values[i]);
@@ -177,6 +212,28 @@ void Session::check_stream(int array) {
       return;
     }
   }
+}
+
+EccRead Session::read_ecc(int array, std::optional<uint16_t> ack, int most, int port) {
+  const int node = array / build().slots;
+  const uint32_t word = (ack ? (TMB_ECC_ACK_VALID | *ack) : 0u) | (static_cast<uint32_t>(most & 15) << TMB_ECC_MAX_SHIFT);
+  const Packet response = bridge.command(to_node(node, 1u << (array % build().slots)), TMB_OP_READ_ECC, {word}, port);
+  harness.require(response.status() == TMB_ST_OK, "READ_ECC of array " + std::to_string(array) + ": " + response.describe());
+  return parse_read_ecc(response);
+}
+
+uint32_t Session::tap_status() {
+  // Twelve or more TCK edges pass between this point and the capturing edge
+  const uint64_t since = harness.cycle();
+  harness.tap().idle(4);
+  const uint32_t status = harness.tap().read_status();
+  const std::optional<uint32_t> bits = bridge.tap_status_ecc_bits(since);
+  const uint32_t mask = TMB_STATUS_ECC_ALARM | TMB_STATUS_ECC_UNCORRECTABLE;
+  if (bits) {
+    harness.check((status & mask) == *bits, "TAP STATUS " + hex_word(status) + " has ECC bits " + hex_word(status & mask) +
+                                                ", expected " + hex_word(*bits));
+  }
+  return status;
 }
 
 void Session::finish() {

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -45,6 +46,26 @@ struct FailRead {
   int left = 0;
   bool lost = false;
 };
+
+// SET_ECC word 1
+uint32_t inject_word(int column0, bool valid0, int column1, bool valid1, int mode, bool functional, bool test);
+
+// A READ_ECC response taken apart
+struct EccRead {
+  Packet response;
+  int count = 0;
+  int left = 0;
+  bool log_functional = false;
+  uint32_t threshold = 0;
+  uint32_t corrected = 0;
+  uint32_t uncorrectable = 0;
+  uint32_t not_logged = 0;
+  uint32_t next_number = 0;
+  EccInjection injection;
+  std::optional<EccEvent> first_uncorrectable;
+  std::vector<EccLogEntry> entries;
+};
+EccRead parse_read_ecc(const Packet& response);
 
 // Common steps of the top-level tests on top of the model bridge
 class Session {
@@ -90,6 +111,17 @@ class Session {
   void check_stream(int array);
   void clear(int node, uint32_t slots) { ok(to_node(node, slots), TMB_OP_CLEAR_STATUS); }
   void set_budget(uint32_t budget) { ok(to_root(), TMB_OP_SET_BUDGET, {budget}); }
+
+  // ECC: the answers are checked by the bridge's ECC tracker
+  Packet set_ecc(uint32_t route, bool log_functional, uint32_t threshold, uint32_t injection, int port = kParallel) {
+    return ok(route, TMB_OP_SET_ECC,
+              {(log_functional ? TMB_ECC_LOG_FUNCTIONAL : 0u) | (threshold << TMB_ECC_THRESHOLD_SHIFT), injection}, port);
+  }
+  Packet clear_ecc(uint32_t route, int port = kParallel) { return ok(route, TMB_OP_CLEAR_ECC, {}, port); }
+  // READ_ECC of one array; ack is the number of the last entry the host holds
+  EccRead read_ecc(int array, std::optional<uint16_t> ack = std::nullopt, int most = 0, int port = kParallel);
+  // The TAP's STATUS register, with bits 7:6 checked whenever the model decides them
+  uint32_t tap_status();
   // Ends the test: every response in, nothing unexpected
   void finish();
 };

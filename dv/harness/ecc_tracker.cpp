@@ -1,0 +1,361 @@
+#include "ecc_tracker.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <unordered_map>
+
+namespace tmb {
+
+namespace {
+
+std::string hex_list(const std::vector<uint32_t>& words) {
+  std::string text;
+  for (size_t i = 0; i < words.size(); i++) {
+    char item[16];
+    std::snprintf(item, sizeof item, "%s%08x", i ? " " : "", words[i]);
+    text += item;
+  }
+  return text;
+}
+
+}  // namespace
+
+EccTracker::EccTracker(int node, uint32_t ecc_slots) : node_(node), ecc_slots_(ecc_slots) { reset(); }
+
+void EccTracker::reset() {
+  hypotheses_.assign(1, Hypothesis{EccNodeState(ecc_slots_), 0, 0});
+  events_.clear();
+  writes_.clear();
+  event_base_ = 0;
+  write_base_ = 0;
+  commands_.clear();
+  settled_since_ = now_;
+}
+
+void EccTracker::add_event(EccItem item) { events_.push_back(std::move(item)); }
+
+void EccTracker::add_write(EccItem item) { writes_.push_back(std::move(item)); }
+
+void EccTracker::close_run(int array, uint64_t high) {
+  for (std::vector<EccItem>* list : {&events_, &writes_}) {
+    for (EccItem& item : *list) {
+      if (item.run == array && item.high == kOpenEnd) item.high = high;
+    }
+  }
+}
+
+uint64_t EccTracker::add_command(const Packet& request, uint64_t low) {
+  EccCommand command;
+  command.id = next_id_++;
+  command.request = request;
+  command.low = low;
+  commands_.push_back(command);
+  return command.id;
+}
+
+void EccTracker::answer(uint64_t id, const std::optional<Packet>& response, uint64_t at) {
+  // A node decodes in command order, so every earlier command was decoded before this answer
+  for (EccCommand& command : commands_) {
+    command.high = std::min(command.high, at);
+    if (command.id != id) continue;
+    command.answered = true;
+    command.seen = response;
+    break;
+  }
+  while (!commands_.empty() && commands_.front().answered) resolve_front();
+}
+
+bool EccTracker::settled() const { return hypotheses_.size() == 1 && commands_.empty() && events_.empty() && writes_.empty(); }
+
+std::optional<bool> EccTracker::all(const std::function<bool(const EccNodeState&)>& property) const {
+  const bool first = property(hypotheses_.front().state);
+  for (const Hypothesis& hypothesis : hypotheses_) {
+    if (property(hypothesis.state) != first) return std::nullopt;
+  }
+  return first;
+}
+
+bool EccTracker::any(const std::function<bool(const EccNodeState&)>& property) const {
+  return std::any_of(hypotheses_.begin(), hypotheses_.end(),
+                     [&](const Hypothesis& hypothesis) { return property(hypothesis.state); });
+}
+
+std::vector<std::string> EccTracker::take_errors() {
+  std::vector<std::string> result;
+  result.swap(errors_);
+  return result;
+}
+
+std::vector<std::string> EccTracker::take_notes() {
+  std::vector<std::string> result;
+  result.swap(notes_);
+  return result;
+}
+
+// CONSUMPTION
+bool EccTracker::apply_write(Hypothesis& hypothesis, const EccItem& item, std::string* why) const {
+  if (item.take) {
+    hypothesis.state.write(item.slot, true);
+    return true;
+  }
+  const EccInjection before = hypothesis.state.arrays[item.slot].injection;
+  const Bits flips = hypothesis.state.write(item.slot, false);
+  if (flips == item.flips) return true;
+  if (why) {
+    *why = "the functional write of cycle " + std::to_string(item.cycle) + " inverted stored columns " +
+           item.flips.hex() + " where the injection setting " + std::to_string(before.word()) + " gives " + flips.hex();
+  }
+  return false;
+}
+
+// Every way of consuming the event items from the hypothesis's position up to (not including) up_to
+void EccTracker::apply_events(std::vector<Hypothesis>& out, const Hypothesis& from, uint64_t up_to) const {
+  std::vector<Hypothesis> current{from};
+  for (uint64_t position = from.event_position; position < up_to; position++) {
+    const EccItem& item = events_.at(position - event_base_);
+    std::vector<Hypothesis> next;
+    for (const Hypothesis& hypothesis : current) {
+      for (const std::vector<EccEvent>& alternative : item.alternatives) {
+        Hypothesis branch = hypothesis;
+        for (const EccEvent& event : alternative) branch.state.event(event);
+        branch.event_position = position + 1;
+        next.push_back(std::move(branch));
+      }
+    }
+    current.swap(next);
+    // Alternatives that end in one state are one hypothesis
+    std::vector<Hypothesis> unique;
+    for (Hypothesis& hypothesis : current) {
+      const bool seen = std::any_of(unique.begin(), unique.end(), [&](const Hypothesis& other) {
+        return other.state == hypothesis.state;
+      });
+      if (!seen) unique.push_back(std::move(hypothesis));
+    }
+    current.swap(unique);
+  }
+  out.insert(out.end(), current.begin(), current.end());
+}
+
+void EccTracker::keep(std::vector<Hypothesis> next, const std::string& where) {
+  // Merge identical hypotheses
+  std::unordered_map<size_t, std::vector<size_t>> buckets;
+  std::vector<Hypothesis> unique;
+  for (Hypothesis& hypothesis : next) {
+    const size_t key = hypothesis.state.hash() ^ (hypothesis.event_position * 0x9E3779B97F4A7C15ull) ^
+                       (hypothesis.write_position * 0xC2B2AE3D27D4EB4Full);
+    std::vector<size_t>& bucket = buckets[key];
+    bool found = false;
+    for (size_t index : bucket) {
+      const Hypothesis& other = unique[index];
+      if (other.event_position == hypothesis.event_position && other.write_position == hypothesis.write_position &&
+          other.state == hypothesis.state) {
+        found = true;
+        break;
+      }
+    }
+    if (found) continue;
+    bucket.push_back(unique.size());
+    unique.push_back(std::move(hypothesis));
+  }
+  if (unique.size() > limit) {
+    errors_.push_back("node " + std::to_string(node_) + ": " + std::to_string(unique.size()) + " placements of its ECC " +
+                      "events, writes and commands remain after " + where + ", more than the " +
+                      std::to_string(limit) + " the testbench follows; the test leaves too much to timing");
+    unique.resize(limit);
+  }
+  if (unique.empty()) return;
+  hypotheses_.swap(unique);
+  settled_since_ = now_;
+  drop_consumed();
+}
+
+void EccTracker::drop_consumed() {
+  uint64_t events = kOpenEnd;
+  uint64_t writes = kOpenEnd;
+  for (const Hypothesis& hypothesis : hypotheses_) {
+    events = std::min(events, hypothesis.event_position);
+    writes = std::min(writes, hypothesis.write_position);
+  }
+  if (events > event_base_) {
+    events_.erase(events_.begin(), events_.begin() + static_cast<long>(events - event_base_));
+    event_base_ = events;
+  }
+  if (writes > write_base_) {
+    writes_.erase(writes_.begin(), writes_.begin() + static_cast<long>(writes - write_base_));
+    write_base_ = writes;
+  }
+}
+
+void EccTracker::advance(uint64_t now) {
+  now_ = now;
+  if (!commands_.empty()) return;
+
+  // Every later command is decoded after now, so whatever reached the state before now comes first
+  const uint64_t event_end = event_base_ + events_.size();
+  const uint64_t write_end = write_base_ + writes_.size();
+  uint64_t event_forced = event_base_;
+  while (event_forced < event_end && events_[event_forced - event_base_].high < now) event_forced++;
+  uint64_t write_forced = write_base_;
+  while (write_forced < write_end && writes_[write_forced - write_base_].high < now) write_forced++;
+  bool work = false;
+  for (const Hypothesis& hypothesis : hypotheses_) {
+    work = work || hypothesis.event_position < event_forced || hypothesis.write_position < write_forced;
+  }
+  if (!work) return;
+
+  std::vector<Hypothesis> next;
+  std::string why;
+  for (const Hypothesis& hypothesis : hypotheses_) {
+    std::vector<Hypothesis> consumed;
+    if (hypothesis.event_position < event_forced) {
+      apply_events(consumed, hypothesis, event_forced);
+    } else {
+      consumed.push_back(hypothesis);
+    }
+    for (Hypothesis& branch : consumed) {
+      bool alive = true;
+      while (alive && branch.write_position < write_forced) {
+        alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
+        branch.write_position++;
+      }
+      if (alive) next.push_back(std::move(branch));
+    }
+  }
+  if (next.empty()) {
+    errors_.push_back("node " + std::to_string(node_) + ": " + why);
+    // Go on without the writes, so that one fault is reported once
+    for (Hypothesis& hypothesis : hypotheses_) {
+      hypothesis.write_position = std::max(hypothesis.write_position, write_forced);
+    }
+    drop_consumed();
+    return;
+  }
+  keep(std::move(next), "cycle " + std::to_string(now));
+}
+
+// COMMANDS
+bool EccTracker::resolve_front() {
+  const EccCommand command = commands_.front();
+  commands_.erase(commands_.begin());
+  const Packet& request = command.request;
+  const uint32_t opcode = request.opcode();
+  const uint32_t mask = request.slot_mask();
+  const bool checked = command.seen.has_value() && (opcode == TMB_OP_READ_ECC || opcode == TMB_OP_READ_STATUS);
+
+  // The command's effect on one placement; false when the response contradicts it
+  std::vector<std::vector<uint32_t>> predictions;
+  auto act = [&](const Hypothesis& hypothesis, std::vector<Hypothesis>& out, bool check) {
+    switch (opcode) {
+      case TMB_OP_SET_ECC: {
+        Hypothesis after = hypothesis;
+        after.state.set(mask, request.payload[0], request.payload[1]);
+        out.push_back(std::move(after));
+        return;
+      }
+      case TMB_OP_CLEAR_ECC: {
+        Hypothesis after = hypothesis;
+        after.state.clear(mask, false);
+        Hypothesis whole = hypothesis;
+        whole.state.clear(mask, true);
+        const bool same = whole.state == after.state;
+        out.push_back(std::move(after));
+        if (!same) out.push_back(std::move(whole));
+        return;
+      }
+      case TMB_OP_READ_ECC: {
+        Hypothesis after = hypothesis;
+        Hypothesis late = hypothesis;
+        const int slot = __builtin_ctz(mask);
+        const std::vector<uint32_t> early_words = after.state.read(slot, request.payload[0], false);
+        const std::vector<uint32_t> late_words = late.state.read(slot, request.payload[0], true);
+        if (check) {
+          const std::vector<uint32_t>& seen = command.seen->payload;
+          if (seen != early_words && seen != late_words) {
+            if (predictions.size() < 3 &&
+                std::find(predictions.begin(), predictions.end(), early_words) == predictions.end()) {
+              predictions.push_back(early_words);
+            }
+            return;
+          }
+        }
+        out.push_back(std::move(after));
+        return;
+      }
+      case TMB_OP_READ_STATUS: {
+        const uint32_t bits = (hypothesis.state.alarm() ? TMB_NODE_ECC_ALARM : 0u) |
+                              (hypothesis.state.any_uncorrectable() ? TMB_NODE_ECC_UNCORRECTABLE : 0u);
+        if (check && !command.seen->payload.empty()) {
+          const uint32_t seen = command.seen->payload[0] & (TMB_NODE_ECC_ALARM | TMB_NODE_ECC_UNCORRECTABLE);
+          if (seen != bits) {
+            if (predictions.size() < 3 && std::find(predictions.begin(), predictions.end(),
+                                                    std::vector<uint32_t>{bits}) == predictions.end()) {
+              predictions.push_back({bits});
+            }
+            return;
+          }
+        }
+        out.push_back(hypothesis);
+        return;
+      }
+      default: out.push_back(hypothesis); return;
+    }
+  };
+
+  const uint64_t event_end = event_base_ + events_.size();
+  const uint64_t write_end = write_base_ + writes_.size();
+  std::vector<Hypothesis> next;
+  std::vector<Hypothesis> unchecked;  // every placement, for going on after a mismatch
+  std::string why;
+  for (const Hypothesis& hypothesis : hypotheses_) {
+    // An event reaching the state in the decode clock comes after the command, and a write in it before
+    uint64_t event_forced = hypothesis.event_position;
+    while (event_forced < event_end && events_[event_forced - event_base_].high < command.low) event_forced++;
+    uint64_t event_allowed = event_forced;
+    while (event_allowed < event_end && events_[event_allowed - event_base_].low < command.high) event_allowed++;
+    uint64_t write_forced = hypothesis.write_position;
+    while (write_forced < write_end && writes_[write_forced - write_base_].high <= command.low) write_forced++;
+    uint64_t write_allowed = write_forced;
+    while (write_allowed < write_end && writes_[write_allowed - write_base_].low < command.high) write_allowed++;
+
+    std::vector<Hypothesis> partial;
+    apply_events(partial, hypothesis, event_forced);
+    for (uint64_t event_position = event_forced;; event_position++) {
+      for (const Hypothesis& start : partial) {
+        Hypothesis branch = start;
+        bool alive = true;
+        while (alive && branch.write_position < write_forced) {
+          alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
+          branch.write_position++;
+        }
+        while (alive) {
+          act(branch, next, checked);
+          if (checked && unchecked.size() < limit) act(branch, unchecked, false);
+          if (branch.write_position >= write_allowed) break;
+          alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
+          branch.write_position++;
+        }
+      }
+      if (event_position >= event_allowed) break;
+      std::vector<Hypothesis> advanced;
+      for (const Hypothesis& start : partial) apply_events(advanced, start, event_position + 1);
+      partial.swap(advanced);
+    }
+  }
+
+  const std::string where = std::string(opcode_name(opcode)) + " (" + request.describe() + ")";
+  if (next.empty()) {
+    std::string text = "node " + std::to_string(node_) + ": no placement of the ECC events, writes and commands " +
+                       "explains the response to " + where;
+    if (command.seen) text += "\n    seen   " + hex_list(command.seen->payload);
+    for (const std::vector<uint32_t>& words : predictions) text += "\n    model  " + hex_list(words);
+    if (predictions.empty() && !why.empty()) text += "\n    " + why;
+    errors_.push_back(text);
+    // Go on from every placement, without the command's effect on the state when it reads
+    if (!unchecked.empty()) keep(std::move(unchecked), where);
+    return false;
+  }
+  keep(std::move(next), where);
+  return true;
+}
+
+}  // namespace tmb
