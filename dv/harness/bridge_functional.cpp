@@ -82,30 +82,35 @@ void ModelBridge::after_edge() {
       const SlotDesc& desc = build_.desc(index);
       const bool active_after = harness.test_active(index);
       const uint32_t row_mask = static_cast<uint32_t>(desc.depth - 1);
+      const uint64_t latency = static_cast<uint64_t>(desc.latency);
+
+      // The RAMs' accesses of this edge
+      for (int spare = 0; spare < 2; spare++) {
+        SramInstance* instance = harness.find_ram(index / build_.slots, index % build_.slots, spare != 0);
+        if (!instance) continue;
+        for (const SramAccess& access : instance->accesses) {
+          ram_log_[index][spare].push_back({access, sample.active || active_after, false});
+        }
+        instance->accesses.clear();
+      }
+
+      // Requests of this edge
       if (sample.active && active_after) {
         if (sample.read || sample.write) functional_stats_.ignored++;
       } else {
         const bool changing = sample.active != active_after;
-        if (sample.write) check_write(index, cycle, sample.write_row & row_mask, sample.data);
+        if (sample.write && !changing) writes_[index].push_back({cycle, sample.write_row & row_mask, sample.data});
         const bool dropped = sample.write && !desc.two_port;
         if (sample.read && !dropped) {
           take_read(index, cycle, sample.read_row & row_mask);
-          if (changing && !reads_[index].empty()) reads_[index].back().near_active = true;
+          if (changing) reads_[index].back().near_active = true;
         }
       }
 
-      // Any other write of the array's RAMs while no test holds it is an error
-      for (int spare = 0; spare < 2; spare++) {
-        SramInstance* instance = harness.find_ram(index / build_.slots, index % build_.slots, spare != 0);
-        if (!instance) continue;
-        if (!sample.active && !active_after && !sample.write) {
-          for (const SramAccess& access : instance->accesses) {
-            harness.check(!access.write, "array " + std::to_string(index) + (spare ? " spare-row RAM" : " main RAM") +
-                                             " written at row " + std::to_string(access.write_addr) + " in cycle " +
-                                             std::to_string(cycle) + " with no functional write and no test");
-          }
-        }
-        instance->accesses.clear();
+      // A spare-row RAM may take its access up to L - 1 clocks after the main RAM
+      while (!writes_[index].empty() && writes_[index].front().cycle + latency - 1 <= cycle) {
+        check_write(index, writes_[index].front());
+        writes_[index].pop_front();
       }
 
       // Reads whose data is due now, then what the port holds
@@ -113,6 +118,19 @@ void ModelBridge::after_edge() {
         FunctionalRead read = reads_[index].front();
         reads_[index].pop_front();
         finish_read(index, read);
+      }
+
+      // Accesses that no request can still claim: a write with no functional write and no test fails
+      for (int spare = 0; spare < 2; spare++) {
+        std::deque<LoggedAccess>& log = ram_log_[index][spare];
+        while (!log.empty() && log.front().access.cycle + latency + 2 < cycle) {
+          const LoggedAccess& old = log.front();
+          harness.check(!old.access.write || old.claimed || old.held,
+                        "array " + std::to_string(index) + (spare ? " spare-row RAM" : " main RAM") + " written at row " +
+                            std::to_string(old.access.write_addr) + " in cycle " + std::to_string(old.access.cycle) +
+                            " with no functional write and no test");
+          log.pop_front();
+        }
       }
       const Bits port = to_bits(harness.func_read_data(index));
       const bool corrected = harness.func_read_corrected(index);
@@ -145,11 +163,28 @@ void ModelBridge::after_edge() {
   check_irq();
 }
 
+// RAM ACCESSES
+const SramAccess* ModelBridge::find_access(int index, bool spare, bool write, int address, uint64_t from, uint64_t to) {
+  for (LoggedAccess& logged : ram_log_[index][spare ? 1 : 0]) {
+    const SramAccess& access = logged.access;
+    if (access.cycle < from || access.cycle > to) continue;
+    const bool match = write ? (access.write && access.write_addr == address) : (access.read && access.read_addr == address);
+    if (!match) continue;
+    logged.claimed = true;
+    return &access;
+  }
+  return nullptr;
+}
+
 // WRITES
-void ModelBridge::check_write(int index, uint64_t cycle, uint32_t row, const Bits& data) {
+void ModelBridge::check_write(int index, const PendingWrite& write) {
   const SlotDesc& desc = build_.desc(index);
   const int node = index / build_.slots;
   const int slot = index % build_.slots;
+  const uint64_t cycle = write.cycle;
+  const uint32_t row = write.row;
+  const Bits data = write.data.masked(desc.data_width());
+  const uint64_t last = cycle + static_cast<uint64_t>(desc.latency) - 1;
   const std::string name = "functional write of array " + std::to_string(index) + " row " + std::to_string(row) +
                            " in cycle " + std::to_string(cycle);
   functional_stats_.writes++;
@@ -165,30 +200,20 @@ void ModelBridge::check_write(int index, uint64_t cycle, uint32_t row, const Bit
     registers.push_back(repair_before_reset_[index]);
   }
 
-  SramInstance* main = harness.find_ram(node, slot, false);
-  SramInstance* spare = harness.find_ram(node, slot, true);
-  auto written = [](SramInstance* instance, int address) -> const SramAccess* {
-    if (!instance) return nullptr;
-    for (const SramAccess& access : instance->accesses) {
-      if (access.write && access.write_addr == address) return &access;
-    }
-    return nullptr;
-  };
-  const SramAccess* main_access = written(main, static_cast<int>(row));
+  const SramAccess* main_access = find_access(index, false, true, static_cast<int>(row), cycle, last);
   if (!main_access) {
     harness.check(false, name + " did not reach the main RAM");
     return;
   }
   const Bits seen = row_bits(main_access->write_data, desc.width + 2);
   std::string problem = name + " stored " + seen.hex();
+  SlotDesc plain = desc;
+  plain.ecc = false;
   for (const RepairRegister& repair : registers) {
     // The stored columns the write inverted, read back through this register's steering
     Bits flips;
     if (desc.ecc) {
-      const FunctionalResult plain = functional_result(SlotDesc{desc.two_port, desc.depth, desc.addr_bits, desc.width,
-                                                                desc.latency, desc.register_file, desc.rf_bank, false},
-                                                       repair, seen);
-      flips = (plain.data ^ ecc_encode(data, ecc_code_words(desc.width))).masked(desc.width);
+      flips = (functional_result(plain, repair, seen).data ^ ecc_encode(data, ecc_code_words(desc.width))).masked(desc.width);
       if (flips.popcount() > 2) flips = Bits{};
     }
     const Bits want = functional_stored_word(desc, repair, data, flips);
@@ -198,7 +223,7 @@ void ModelBridge::check_write(int index, uint64_t cycle, uint32_t row, const Bit
     }
     const int spare_row = spare_row_of(repair, static_cast<int>(row));
     if (spare_row >= 0) {
-      const SramAccess* spare_access = written(spare, spare_row);
+      const SramAccess* spare_access = find_access(index, true, true, spare_row, cycle, last);
       if (!spare_access || row_bits(spare_access->write_data, desc.width + 2) != want) {
         problem += ", and spare row " + std::to_string(spare_row) + " did not take the same word";
         continue;
@@ -229,9 +254,6 @@ void ModelBridge::check_write(int index, uint64_t cycle, uint32_t row, const Bit
 
 // READS
 void ModelBridge::take_read(int index, uint64_t cycle, uint32_t row) {
-  const SlotDesc& desc = build_.desc(index);
-  const int node = index / build_.slots;
-  const int slot = index % build_.slots;
   functional_stats_.reads++;
   FunctionalRead read;
   read.presented = cycle;
@@ -239,51 +261,43 @@ void ModelBridge::take_read(int index, uint64_t cycle, uint32_t row) {
   read.row = row;
   read.near_reset = near_reset(cycle, read.due, reset_low_cycle_, boot_done_cycle_);
   read.uncertain = repair_open(index, cycle, read.due);
+  reads_[index].push_back(read);
+}
 
+void ModelBridge::finish_read(int index, FunctionalRead& read) {
+  const SlotDesc& desc = build_.desc(index);
+  const int slot = index % build_.slots;
+  const uint64_t last = read.presented + static_cast<uint64_t>(desc.latency) - 1;
+
+  // What the RAM that a register selects returned to the read
   auto fetched = [&](const RepairRegister& repair, bool& spare_hit, bool& found) {
-    const int spare_row = spare_row_of(repair, static_cast<int>(row));
+    const int spare_row = spare_row_of(repair, static_cast<int>(read.row));
     spare_hit = spare_row >= 0;
-    SramInstance* instance = harness.find_ram(node, slot, spare_hit);
-    const int address = spare_hit ? spare_row : static_cast<int>(row);
-    found = false;
-    if (!instance) return Bits{};
-    for (const SramAccess& access : instance->accesses) {
-      if (access.read && access.read_addr == address) {
-        found = true;
-        return row_bits(access.read_data, desc.width + 2);
-      }
-    }
-    return Bits{};
+    const SramAccess* access =
+        find_access(index, spare_hit, false, spare_hit ? spare_row : static_cast<int>(read.row), read.presented, last);
+    found = access != nullptr;
+    return found ? row_bits(access->read_data, desc.width + 2) : Bits{};
   };
-
   const RepairRegister repair = repair_at(index);
   bool found = false;
   read.physical = fetched(repair, read.spare_hit, found);
   read.have_physical = found;
   if (found) read.result = functional_result(desc, repair, read.physical);
   if (read.uncertain) {
-    // The register before the open change, which the read may have used instead
     for (const RepairWindow& window : repair_windows_[index]) {
-      if (!(window.low <= read.due + 1 && (window.high == kOpenEnd || window.high + 1 >= cycle))) continue;
-      bool spare_hit = false;
+      if (!(window.low <= read.due + 1 && (window.high == kOpenEnd || window.high + 1 >= read.presented))) continue;
       bool found_before = false;
-      const Bits physical = fetched(window.before, spare_hit, found_before);
+      const Bits physical = fetched(window.before, read.previous_spare, found_before);
       read.have_previous = found_before;
-      read.previous_spare = spare_hit;
       if (found_before) read.previous = functional_result(desc, window.before, physical);
+      break;
     }
-  } else if (!found && !read.near_reset) {
-    harness.check(false, "functional read of array " + std::to_string(index) + " row " + std::to_string(row) +
-                             " in cycle " + std::to_string(cycle) + " did not reach the " +
+  } else if (!found && !read.near_reset && !read.near_active) {
+    harness.check(false, "functional read of array " + std::to_string(index) + " row " + std::to_string(read.row) +
+                             " in cycle " + std::to_string(read.presented) + " did not reach the " +
                              (read.spare_hit ? "spare-row RAM" : "main RAM"));
   }
-  reads_[index].push_back(read);
-}
 
-void ModelBridge::finish_read(int index, FunctionalRead& read) {
-  const SlotDesc& desc = build_.desc(index);
-  const int node = index / build_.slots;
-  const int slot = index % build_.slots;
   read.seen.data = to_bits(harness.func_read_data(index));
   read.seen.corrected = harness.func_read_corrected(index);
   read.seen.uncorrectable = harness.func_read_uncorrectable(index);
@@ -319,7 +333,6 @@ void ModelBridge::finish_read(int index, FunctionalRead& read) {
     return;
   }
   staged_[index].push_back(staged);
-  (void)node;
 }
 
 // Staged reads go to the tracker in order. Reads across a repair change wait until the change has been
@@ -463,6 +476,8 @@ void ModelBridge::answer_tracked(const Outstanding& item, const std::optional<Pa
     // A merged response tells nothing of one node's state, which SET_ECC and CLEAR_ECC do not read
     std::optional<Packet> own = seen;
     if (own && own->broadcast()) own->payload.clear();
+    // A refusal the model did not predict is reported by the comparison and reads nothing
+    if (own && own->status() != TMB_ST_OK) own.reset();
     trackers_[node]->answer(id, own, harness.cycle());
   }
   collect_tracker_messages();

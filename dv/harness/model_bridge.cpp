@@ -114,6 +114,8 @@ ModelBridge::ModelBridge(Harness& harness_in) : harness(harness_in) {
   const int arrays = build_.arrays();
   sampled_.assign(arrays, Sampled{});
   reads_.assign(arrays, {});
+  writes_.assign(arrays, {});
+  ram_log_.assign(arrays, {});
   shown_.assign(arrays, std::nullopt);
   repair_windows_.assign(arrays, {});
   staged_.assign(arrays, {});

@@ -288,7 +288,18 @@ class ModelBridge {
   const std::vector<uint32_t>& run_elements(int index) const;
   void before_edge();
   void after_edge();
-  void check_write(int index, uint64_t cycle, uint32_t row, const Bits& data);
+  struct PendingWrite {
+    uint64_t cycle = 0;
+    uint32_t row = 0;
+    Bits data;
+  };
+  struct LoggedAccess {
+    SramAccess access;
+    bool held = false;     // a test held the array in that clock
+    bool claimed = false;  // a functional request accounts for it
+  };
+  const SramAccess* find_access(int index, bool spare, bool write, int address, uint64_t from, uint64_t to);
+  void check_write(int index, const PendingWrite& write);
   void take_read(int index, uint64_t cycle, uint32_t row);
   void finish_read(int index, FunctionalRead& read);
   void place_ecc_run(int node, uint64_t queued);
@@ -336,6 +347,8 @@ class ModelBridge {
   };
   std::vector<Sampled> sampled_;
   std::vector<std::deque<FunctionalRead>> reads_;
+  std::vector<std::deque<PendingWrite>> writes_;
+  std::vector<std::array<std::deque<LoggedAccess>, 2>> ram_log_;  // main and spare-row RAM
   std::vector<std::optional<FunctionalResult>> shown_;  // what the port must hold, when defined
   std::vector<std::vector<RepairWindow>> repair_windows_;
   uint64_t next_window_ = 1;

@@ -1,4 +1,8 @@
 #include <cstdio>
+#include <fstream>
+#include <map>
+#include <random>
+#include <regex>
 #include <string>
 
 #include "tmb_model.h"
@@ -34,6 +38,350 @@ class StuckMemory : public IdealMemory {
   int bit_;
   bool value_;
 };
+
+// Stuck cells on top of an ideal memory
+class FaultyMemory : public IdealMemory {
+ public:
+  FaultyMemory(int depth, int width) : IdealMemory(depth, width, 11) {}
+  void stick(int row, int bit, bool value) { cells_[{row, bit}] = value; }
+  Bits read(int row, uint64_t time) override {
+    Bits data = IdealMemory::read(row, time);
+    for (const auto& [cell, value] : cells_) {
+      if (cell.first == row) data.set(cell.second, value);
+    }
+    return data;
+  }
+
+ private:
+  std::map<std::pair<int, int>, bool> cells_;
+};
+
+// ECC CODE
+// The column syndromes as the specification's table gives them, read from the document's text
+static std::vector<int> document_syndromes(int& code_bits_checked) {
+  std::vector<int> syndromes(kEccCodeBits, -1);
+  std::ifstream file("doc/ecc_code.rst");
+  const std::regex column(R"(\* - 72k \+ (\d+))");
+  const std::regex bits(R"(``([01]{8})``)");
+  const std::regex code_bit(R"(- (data|check) bit (?:64k \+ )?(\d+))");
+  std::string line;
+  int current = -1;
+  code_bits_checked = 0;
+  while (std::getline(file, line)) {
+    std::smatch match;
+    if (std::regex_search(line, match, column)) {
+      current = std::stoi(match[1]);
+    } else if (current >= 0 && std::regex_search(line, match, code_bit)) {
+      // Data bit i in stored column i, check bit j in stored column 64 + j
+      const int index = std::stoi(match[2]);
+      if ((match[1] == "data" && index == current) || (match[1] == "check" && 64 + index == current)) code_bits_checked++;
+    } else if (current >= 0 && std::regex_search(line, match, bits)) {
+      syndromes.at(current) = std::stoi(match[1].str(), nullptr, 2);
+      current = -1;
+    }
+  }
+  return syndromes;
+}
+
+static void ecc_code_cases() {
+  int arrangement = 0;
+  const std::vector<int> table = document_syndromes(arrangement);
+  bool same = true;
+  for (int column = 0; column < kEccCodeBits; column++) same = same && table[column] == kEccColumnSyndrome[column];
+  check(same, "column syndromes equal the specification's table (doc/ecc_code.rst)");
+  check(arrangement == kEccCodeBits, "stored column arrangement: data bit i in column i, check bit j in 64 + j");
+
+  // Distinct nonzero syndromes, unit vectors on the check columns, odd weight (Hsiao)
+  bool distinct = true;
+  bool odd = true;
+  for (int a = 0; a < kEccCodeBits; a++) {
+    odd = odd && (__builtin_popcount(kEccColumnSyndrome[a]) & 1);
+    distinct = distinct && kEccColumnSyndrome[a] != 0;
+    for (int b = a + 1; b < kEccCodeBits; b++) distinct = distinct && kEccColumnSyndrome[a] != kEccColumnSyndrome[b];
+  }
+  bool unit = true;
+  for (int j = 0; j < kEccCheckBits; j++) unit = unit && kEccColumnSyndrome[kEccDataBits + j] == (1u << j);
+  check(distinct && odd && unit, "syndromes distinct, of odd weight, check columns unit vectors");
+
+  // Check bit j is the XOR of the data bits whose column syndrome has bit j set
+  std::mt19937_64 random(5);
+  bool parity = true;
+  bool clean = true;
+  for (int trial = 0; trial < 2000; trial++) {
+    Bits data;
+    for (uint32_t& word : data.word) word = static_cast<uint32_t>(random());
+    data = data.masked(128);
+    const Bits stored = ecc_encode(data, 2);
+    for (int word = 0; word < 2; word++) {
+      for (int j = 0; j < kEccCheckBits; j++) {
+        bool bit = false;
+        for (int i = 0; i < kEccDataBits; i++) {
+          if ((kEccColumnSyndrome[i] >> j) & 1) bit ^= data.get(64 * word + i);
+        }
+        parity = parity && stored.get(72 * word + 64 + j) == bit;
+      }
+      for (int i = 0; i < kEccDataBits; i++) parity = parity && stored.get(72 * word + i) == data.get(64 * word + i);
+    }
+    const EccDecoded decoded = ecc_decode(stored, 2);
+    clean = clean && decoded.data == data && !decoded.event() && !decoded.corrected() && !decoded.uncorrectable();
+  }
+  check(parity, "encoder: check bits are the XOR of the covered data bits, data bits in place");
+  check(clean, "a written code word decodes with zero syndromes");
+
+  // Every single-bit error in either code word is corrected with its column's syndrome
+  Bits data;
+  for (uint32_t& word : data.word) word = static_cast<uint32_t>(random());
+  data = data.masked(128);
+  const Bits stored = ecc_encode(data, 2);
+  bool singles = true;
+  for (int word = 0; word < 2; word++) {
+    for (int column = 0; column < kEccCodeBits; column++) {
+      Bits flipped = stored;
+      flipped.set(72 * word + column, !flipped.get(72 * word + column));
+      const EccDecoded decoded = ecc_decode(flipped, 2);
+      const EccCodeStatus& hit = decoded.code[word];
+      const EccCodeStatus& other = decoded.code[1 - word];
+      singles = singles && hit.result == TMB_ECC_CORRECTED && hit.syndrome == kEccColumnSyndrome[column] &&
+                other.result == TMB_ECC_NONE && other.syndrome == 0 && decoded.data == data &&
+                ecc_syndrome_column(hit.syndrome) == column;
+    }
+  }
+  check(singles, "every single-bit error corrected with the syndrome of its column (both code words)");
+
+  // Every double-bit error in one code word is uncorrectable and returns the bits as read
+  bool doubles = true;
+  int pairs = 0;
+  for (int word = 0; word < 2; word++) {
+    for (int a = 0; a < kEccCodeBits; a++) {
+      for (int b = a + 1; b < kEccCodeBits; b++) {
+        Bits flipped = stored;
+        flipped.set(72 * word + a, !flipped.get(72 * word + a));
+        flipped.set(72 * word + b, !flipped.get(72 * word + b));
+        const EccDecoded decoded = ecc_decode(flipped, 2);
+        Bits as_read = data;
+        if (a < 64) as_read.set(64 * word + a, !as_read.get(64 * word + a));
+        if (b < 64) as_read.set(64 * word + b, !as_read.get(64 * word + b));
+        doubles = doubles && decoded.code[word].result == TMB_ECC_UNCORRECTABLE && decoded.code[word].syndrome != 0 &&
+                  decoded.code[1 - word].result == TMB_ECC_NONE && decoded.data == as_read;
+        pairs++;
+      }
+    }
+  }
+  check(doubles && pairs == 2 * 72 * 71 / 2, "every double-bit error in one code word uncorrectable, data as read");
+
+  // One error in each code word of a 144-bit row: both corrected
+  Bits both = stored;
+  both.set(5, !both.get(5));
+  both.set(72 + 70, !both.get(72 + 70));
+  const EccDecoded decoded = ecc_decode(both, 2);
+  check(decoded.code[0].result == TMB_ECC_CORRECTED && decoded.code[1].result == TMB_ECC_CORRECTED &&
+            decoded.data == data,
+        "one error per code word: both corrected");
+}
+
+// NODE ECC STATE
+static EccEvent ecc_event(int row, int result, bool test = false) {
+  EccEvent event;
+  event.slot = 2;
+  event.row = row;
+  event.test = test;
+  event.code[0].result = result;
+  event.code[0].syndrome = result == TMB_ECC_CORRECTED ? 0x07 : 0x03;
+  return event;
+}
+
+static void ecc_state_cases() {
+  EccNodeState state(1u << 2);
+  check(state.log_functional && state.threshold == 0 && !state.alarm(), "ECC state after reset");
+
+  // Counts and first-uncorrectable
+  state.event(ecc_event(1, TMB_ECC_CORRECTED));
+  state.event(ecc_event(2, TMB_ECC_UNCORRECTABLE));
+  state.event(ecc_event(3, TMB_ECC_UNCORRECTABLE));
+  check(state.arrays[2].corrected == 1 && state.arrays[2].uncorrectable == 2 && state.arrays[2].first_uncorrectable &&
+            state.arrays[2].first_uncorrectable->row == 2 && state.alarm() && state.any_uncorrectable(),
+        "counts, first-uncorrectable and alarm");
+  check(state.log.size() == 3 && state.log[0].number == 0 && state.log[2].number == 2 && state.next_number == 3,
+        "entries numbered as they enter the log");
+
+  // Full log: one event waits in the holding register, the next is not logged
+  for (int row = 4; row < 9; row++) state.event(ecc_event(row, TMB_ECC_CORRECTED));
+  check(state.log.size() == 8 && !state.arrays[2].holding && state.arrays[2].not_logged == 0, "log of 8 full");
+  state.event(ecc_event(9, TMB_ECC_CORRECTED));
+  state.event(ecc_event(10, TMB_ECC_CORRECTED));
+  check(state.arrays[2].holding && state.arrays[2].holding->row == 9 && state.arrays[2].not_logged == 1 &&
+            state.arrays[2].corrected == 8,
+        "held event and one not logged, both counted");
+
+  // An absolute acknowledge: entries up to number 2 go, the held event enters the log
+  EccNodeState late = state;
+  const std::vector<uint32_t> words = state.read(2, TMB_ECC_ACK_VALID | 2u | (3u << TMB_ECC_MAX_SHIFT), false);
+  check(words.size() == 6 + 2 * 3 && (words[0] & 15u) == 3 && ((words[0] >> 4) & 15u) == 5 &&
+            (words[6] & 0xFFFFu) == 3 && state.log.size() == 6 && state.log.back().number == 8,
+        "READ_ECC acknowledges through number 2, returns 3 of 5, then the held event enters as number 8");
+  const std::vector<uint32_t> late_words = late.read(2, TMB_ECC_ACK_VALID | 2u | (3u << TMB_ECC_MAX_SHIFT), true);
+  check(((late_words[0] >> 4) & 15u) == 6 && (late_words[2] >> 16) == 9 && late == state,
+        "with the held event entering first the read counts 6 entries, and the states agree");
+  const std::vector<uint32_t> again = state.read(2, TMB_ECC_ACK_VALID | 2u, false);
+  check(((again[0] >> 4) & 15u) == 6, "an acknowledge of a number no longer in the log removes nothing");
+  check(words[1] == (8u | (2u << 16)) && (words[2] & 0xFFFFu) == 1 && (words[4] & 1u) && (words[4] >> 20) == 2,
+        "counts, not logged, and first-uncorrectable with its valid bit");
+  EccEvent entry = EccEvent::from_words(words[6], words[7]);
+  check(entry == state.log.front().event, "entry words round trip");
+
+  // Functional events while logging is off are counted and not logged
+  state.set(1u << 2, 0, 0);
+  const size_t before = state.log.size();
+  state.event(ecc_event(11, TMB_ECC_CORRECTED));
+  state.event(ecc_event(12, TMB_ECC_CORRECTED, true));
+  check(state.arrays[2].corrected == 10 && state.log.size() == before + 1 && state.log.back().event.test &&
+            state.arrays[2].not_logged == 1,
+        "functional event with logging off counted and not logged; a test event logged");
+
+  // Threshold
+  state.clear(1u << 2);
+  check(state.arrays[2].corrected == 0 && state.log.empty() && !state.arrays[2].first_uncorrectable && !state.alarm() &&
+            state.next_number == 10,
+        "CLEAR_ECC empties the log and counts, the event number goes on");
+  state.set(1u << 2, TMB_ECC_LOG_FUNCTIONAL | (2u << 16), 0);
+  state.event(ecc_event(1, TMB_ECC_CORRECTED));
+  check(!state.alarm(), "one corrected below a threshold of 2");
+  state.event(ecc_event(1, TMB_ECC_CORRECTED));
+  check(state.alarm() && !state.any_uncorrectable(), "alarm at the threshold");
+
+  // Injection: a next-write setting is taken by the first write it applies to
+  const uint32_t once = TMB_INJECT_VALID0 | 5u | (TMB_INJECT_ONCE << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_FUNCTIONAL;
+  state.set(1u << 2, TMB_ECC_LOG_FUNCTIONAL, once);
+  check(!state.write(2, true).any(), "a functional-only setting ignores test writes");
+  const Bits flips = state.write(2, false);
+  check(flips.get(5) && flips.popcount() == 1 && state.arrays[2].injection.mode == TMB_INJECT_OFF &&
+            state.arrays[2].injection.column[0] == 5 && !state.write(2, false).any(),
+        "a next-write setting inverts one write, then reads mode 0");
+  state.set(1u << 2, TMB_ECC_LOG_FUNCTIONAL,
+            TMB_INJECT_VALID0 | 5u | TMB_INJECT_VALID1 | (70u << 16) | (TMB_INJECT_ALWAYS << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_TEST);
+  check(state.write(2, true).popcount() == 2 && state.write(2, true).popcount() == 2, "every-write setting stays");
+  state.clear(1u << 2);
+  check(state.arrays[2].injection.mode == TMB_INJECT_OFF, "CLEAR_ECC turns injection off");
+}
+
+// ECC COMMANDS AND THE ECC VIEW
+static void ecc_command_cases() {
+  const BuildConfig build = BuildConfig::small();
+  Model model(build);
+  NodeModel& node = *model.nodes[1];
+  auto send = [&](uint32_t slots, uint32_t opcode, std::vector<uint32_t> payload) {
+    return node.execute(Packet::request(tmb_route_unicast(1, slots), opcode, 0, std::move(payload)));
+  };
+  check(send(1u << 0, TMB_OP_SET_ECC, {1, 0}).status() == TMB_ST_PARAM_ERROR, "SET_ECC of a non-ECC slot");
+  check(send(1u << 2, TMB_OP_SET_ECC, {1, 3u << TMB_INJECT_MODE_SHIFT}).status() == TMB_ST_PARAM_ERROR, "mode 3");
+  check(send(1u << 2, TMB_OP_SET_ECC, {1, 72u}).status() == TMB_ST_PARAM_ERROR, "position 72 without valid bit");
+  check(send(1u << 2, TMB_OP_SET_ECC, {1, 71u << 16}).status() == TMB_ST_OK, "position 71 on a 72-bit array");
+  check(send(1u << 2, TMB_OP_SET_ECC, {3, 0}).status() == TMB_ST_PARAM_ERROR, "SET_ECC reserved bit of word 0");
+  check(send(1u << 2, TMB_OP_SET_ECC, {1, 1u << 30}).status() == TMB_ST_PARAM_ERROR, "SET_ECC reserved bit of word 1");
+  check(send(1u << 2, TMB_OP_SET_ECC, {1}).status() == TMB_ST_PARAM_ERROR, "SET_ECC length");
+  const Packet refused = send((1u << 2) | 1u, TMB_OP_CLEAR_ECC, {});
+  check(refused.status() == TMB_ST_PARAM_ERROR && refused.payload == std::vector<uint32_t>({0x50u, 0u}),
+        "CLEAR_ECC naming a non-ECC slot refused for every slot");
+  check(send(1u << 2, TMB_OP_CLEAR_ECC, {0}).status() == TMB_ST_PARAM_ERROR, "CLEAR_ECC length");
+  check(send(1u << 2, TMB_OP_READ_ECC, {1u << 17}).status() == TMB_ST_PARAM_ERROR, "READ_ECC reserved bit");
+  const Packet read = send(1u << 2, TMB_OP_READ_ECC, {0});
+  check(read.status() == TMB_ST_OK && read.payload.size() == 6 && read.payload[0] == TMB_ECC_RESPONSE_LOGGING &&
+            read.payload[3] == (71u << 16),
+        "READ_ECC of an empty log");
+  check(send(1u << 2, TMB_OP_SET_ECC, {1, 0}).payload == std::vector<uint32_t>({0x4u, 1u}), "SET_ECC flag and count words");
+
+  // START: bit 6 needs an ECC array and the repaired view
+  std::vector<uint32_t> alg = march_c_minus();
+  std::vector<uint32_t> config{static_cast<uint32_t>(alg.size())};
+  config.insert(config.end(), alg.begin(), alg.end());
+  check(send(0, TMB_OP_CONFIG_ALG, config).status() == TMB_ST_OK, "config march c-");
+  check(send(1u << 0, TMB_OP_START, {TMB_START_ECC_VIEW, 0}).status() == TMB_ST_PARAM_ERROR, "ECC view of a non-ECC array");
+  check(send(1u << 2, TMB_OP_START, {TMB_START_ECC_VIEW | TMB_START_RAW_VIEW, 0}).status() == TMB_ST_PARAM_ERROR,
+        "ECC view with the raw view");
+  check(send(1u << 2, TMB_OP_START, {1u << 7, 0}).status() == TMB_ST_PARAM_ERROR, "START bit 7 reserved");
+}
+
+static void ecc_view_cases() {
+  const BuildConfig build = BuildConfig::small();
+  FaultyMemory* memory = nullptr;
+  Model model(build, [&](int array, bool spare, int depth, int width) -> std::unique_ptr<ArrayMemory> {
+    if (array == 2 && !spare) {
+      auto faulty = std::make_unique<FaultyMemory>(depth, width);
+      memory = faulty.get();
+      return faulty;
+    }
+    return std::make_unique<IdealMemory>(depth, width, static_cast<uint32_t>(array * 2 + spare));
+  });
+  NodeModel& node = *model.nodes[0];
+  ArrayModel& array = *node.arrays[2];
+  auto send = [&](uint32_t slots, uint32_t opcode, std::vector<uint32_t> payload) {
+    return node.execute(Packet::request(tmb_route_unicast(0, slots), opcode, 0, std::move(payload)));
+  };
+  std::vector<uint32_t> alg = march_c_minus();
+  std::vector<uint32_t> config{static_cast<uint32_t>(alg.size())};
+  config.insert(config.end(), alg.begin(), alg.end());
+  send(0, TMB_OP_CONFIG_ALG, config);
+  const uint32_t diagnosis_ecc = TMB_START_DIAGNOSIS | TMB_START_ECC_VIEW;
+
+  // A stuck data column: every read of the row that expects the other value is corrected, no fail
+  memory->stick(5, 10, true);
+  check(send(1u << 2, TMB_OP_START, {diagnosis_ecc, 0}).status() == TMB_ST_OK && array.state == TMB_ARRAY_DONE,
+        "ECC-view March C- runs");
+  check(array.stream.empty() && node.ecc.arrays[2].corrected == 3 && node.ecc.arrays[2].uncorrectable == 0 &&
+            node.ecc.log.size() == 3 && node.ecc.log[0].event.test && node.ecc.log[0].event.row == 5 &&
+            node.ecc.log[0].event.code[0].syndrome == kEccColumnSyndrome[10],
+        "stuck data bit: three corrected reads logged as test events, no fail record");
+  const Packet status = send(0, TMB_OP_READ_STATUS, {});
+  check(status.payload.size() == 21 && ((status.payload[1 + 5 * 2] >> 7) & 1u) && !(status.payload[0] & TMB_NODE_ECC_ALARM),
+        "READ_STATUS shows the ECC view and no alarm");
+
+  // A second stuck column in the same code word: the reads of zeros are uncorrectable and fail. The
+  // testbench's view of the run's end is what lets the array start again.
+  memory->stick(5, 20, true);
+  array.in_flight = false;
+  send(1u << 2, TMB_OP_CLEAR_STATUS, {});
+  send(1u << 2, TMB_OP_CLEAR_ECC, {});
+  check(send(1u << 2, TMB_OP_START, {diagnosis_ecc, 0}).status() == TMB_ST_OK && !array.stream.empty(),
+        "two stuck columns in one code word fail");
+  bool uncorrectable = true;
+  for (const Record& record : array.stream) {
+    const std::vector<uint32_t> words = record.words();
+    uncorrectable = uncorrectable && record.row == 5 && record.ecc_result[0] == TMB_ECC_UNCORRECTABLE &&
+                    ((words[0] >> 12) & 3u) == TMB_ECC_UNCORRECTABLE && (words[6] & 0xFFu) != 0 &&
+                    Record::from_words(words.data()) == record;
+  }
+  check(uncorrectable && node.ecc.any_uncorrectable() && node.ecc.alarm() && node.ecc.arrays[2].first_uncorrectable,
+        "uncorrectable records carry result and check syndrome; the alarm is up");
+
+  // Injection of one column on every test write: every read corrected, nothing fails
+  memory = nullptr;
+  Model clean(build);
+  NodeModel& fresh = *clean.nodes[0];
+  auto send_clean = [&](uint32_t slots, uint32_t opcode, std::vector<uint32_t> payload) {
+    return fresh.execute(Packet::request(tmb_route_unicast(0, slots), opcode, 0, std::move(payload)));
+  };
+  send_clean(0, TMB_OP_CONFIG_ALG, config);
+  send_clean(1u << 2, TMB_OP_SET_ECC,
+             {TMB_ECC_LOG_FUNCTIONAL, TMB_INJECT_VALID0 | 66u | (TMB_INJECT_ALWAYS << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_TEST});
+  check(send_clean(1u << 2, TMB_OP_START, {diagnosis_ecc | (TMB_BG_CHECKERBOARD << TMB_START_BACKGROUND_SHIFT), 0})
+                .status() == TMB_ST_OK &&
+            fresh.arrays[2]->stream.empty() && fresh.ecc.arrays[2].corrected == 5 * 1024 &&
+            fresh.ecc.arrays[2].not_logged == 5 * 1024 - 9,
+        "one injected check column on every test write: 5N corrected reads, 8 logged and one held");
+
+  // A next-write injection of two columns: the first row written is uncorrectable until rewritten
+  fresh.arrays[2]->in_flight = false;
+  send_clean(1u << 2, TMB_OP_CLEAR_STATUS, {});
+  send_clean(1u << 2, TMB_OP_CLEAR_ECC, {});
+  send_clean(1u << 2, TMB_OP_SET_ECC,
+             {TMB_ECC_LOG_FUNCTIONAL,
+              TMB_INJECT_VALID0 | 1u | TMB_INJECT_VALID1 | (2u << 16) | (TMB_INJECT_ONCE << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_TEST});
+  send_clean(1u << 2, TMB_OP_START, {diagnosis_ecc, 0});
+  const std::vector<Record>& stream = fresh.arrays[2]->stream;
+  check(stream.size() == 1 && stream[0].row == 0 && stream[0].element == 1 && fresh.ecc.arrays[2].uncorrectable == 1 &&
+            fresh.ecc.arrays[2].injection.mode == TMB_INJECT_OFF,
+        "a next-write injection hits the first test write only: one uncorrectable read of row 0");
+}
 
 static void crc_cases() {
   // "123456789" as bytes is the standard check value 0xCBF43926; here 8 bytes "12345678"
@@ -342,6 +690,10 @@ static void budget_cases() {
 }
 
 int main() {
+  ecc_code_cases();
+  ecc_state_cases();
+  ecc_command_cases();
+  ecc_view_cases();
   secded_cases();
   repair_cases();
   crc_cases();
