@@ -21,10 +21,7 @@ std::string describe_result(const FunctionalResult& result) {
 
 // DRIVING
 void ModelBridge::drive(int index, bool read, uint32_t read_row, bool write, uint32_t write_row, const Bits& data) {
-  if (!functional_checks) {
-    functional_checks = true;
-    SramRegistry::get().record = true;
-  }
+  functional_checks = true;
   harness.func_read(index, read, read_row);
   harness.func_write(index, write, write_row, to_row(data.masked(build_.desc(index).data_width())));
 }
@@ -59,7 +56,6 @@ static bool near_reset(uint64_t from, uint64_t to, uint64_t reset_low, uint64_t 
 
 // EDGES
 void ModelBridge::before_edge() {
-  if (!functional_checks) return;
   for (int index = 0; index < build_.arrays(); index++) {
     Sampled& sample = sampled_[index];
     sample.read = harness.func_read_enabled(index);
@@ -76,7 +72,13 @@ void ModelBridge::after_edge() {
   if (!harness.rst_n()) reset_low_cycle_ = cycle;
   if (harness.boot_done() && boot_done_cycle_ <= reset_low_cycle_) boot_done_cycle_ = cycle;
 
-  if (functional_checks) {
+  // Functional traffic however driven turns the checks on, because its events reach the ECC state
+  for (int index = 0; index < build_.arrays() && !functional_checks; index++) {
+    functional_checks = sampled_[index].read || sampled_[index].write;
+  }
+  if (!functional_checks) {
+    for (SramInstance* instance : ram_instances_) instance->accesses.clear();
+  } else {
     for (int index = 0; index < build_.arrays(); index++) {
       const Sampled& sample = sampled_[index];
       const SlotDesc& desc = build_.desc(index);

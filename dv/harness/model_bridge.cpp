@@ -121,6 +121,13 @@ ModelBridge::ModelBridge(Harness& harness_in) : harness(harness_in) {
   staged_.assign(arrays, {});
   repair_before_reset_.assign(arrays, RepairRegister{});
   make_model();
+  SramRegistry::get().record = true;
+  for (int index = 0; index < arrays; index++) {
+    for (bool spare : {false, true}) {
+      SramInstance* instance = harness.find_ram(index / build_.slots, index % build_.slots, spare);
+      if (instance) ram_instances_.push_back(instance);
+    }
+  }
   for (int node = 0; node < build_.nodes; node++) {
     trackers_.push_back(std::make_unique<EccTracker>(node, model_->nodes[node]->ecc_slots()));
   }

@@ -12,7 +12,7 @@
 #include <string>
 #include <vector>
 
-#include "ecc_tracker.h"
+#include "tmb_ecc_tracker.h"
 #include "harness.h"
 #include "tap_driver.h"
 #include "tmb_model.h"
@@ -227,8 +227,9 @@ class ModelBridge {
   void drive_write(int index, uint32_t row, const Bits& data) { drive(index, false, 0, true, row, data); }
   void drive_idle(int index) { drive(index, false, 0, false, 0); }
   void drive_idle_all();
-  // With the checks on, the bridge samples every array's functional pins before each rising edge,
-  // however they were driven, and checks the RAM accesses, the read data and flags, and the ECC events
+  // The bridge samples every array's functional pins before each rising edge, and from the first
+  // functional request, however driven, checks the RAM accesses, the read data and flags, and the
+  // ECC events
   bool functional_checks = false;
   const FunctionalStats& functional_stats() const { return functional_stats_; }
   // Cycle, after its edge, at which the data of a read taken at the edge of cycle c is at the port:
@@ -351,6 +352,7 @@ class ModelBridge {
   std::vector<std::array<std::deque<LoggedAccess>, 2>> ram_log_;  // main and spare-row RAM
   std::vector<std::optional<FunctionalResult>> shown_;  // what the port must hold, when defined
   std::vector<std::vector<RepairWindow>> repair_windows_;
+  std::vector<SramInstance*> ram_instances_;
   uint64_t next_window_ = 1;
   struct Staged {
     bool window = false;  // a read across a repair change, placed once the change is known

@@ -5,6 +5,7 @@
 #include <regex>
 #include <string>
 
+#include "tmb_ecc_tracker.h"
 #include "tmb_model.h"
 #include "tmb_repair_solver.h"
 
@@ -383,6 +384,94 @@ static void ecc_view_cases() {
         "a next-write injection hits the first test write only: one uncorrectable read of row 0");
 }
 
+// ECC TRACKER: placements of events, writes and commands within their spans
+static EccItem tracked_event(uint64_t low, uint64_t high, int row) {
+  EccItem item;
+  item.low = low;
+  item.high = high;
+  item.alternatives = {{ecc_event(row, TMB_ECC_CORRECTED)}};
+  return item;
+}
+
+static void ecc_tracker_cases() {
+  const uint32_t route = tmb_route_unicast(0, 1u << 2);
+  auto read_response = [](EccNodeState state) {
+    return Packet::response(0, TMB_OP_READ_ECC, 0, TMB_ST_OK, state.read(2, 0, false));
+  };
+
+  // Ten events reach the log in cycles 100 to 112; a READ_ECC queued at 95 and answered at 120 may see
+  // any number of them, one answered at 104 at most the four that can have come by then
+  bool prefixes = true;
+  for (int seen = 0; seen <= 10; seen++) {
+    EccTracker tracker(0, 1u << 2);
+    for (int i = 0; i < 10; i++) tracker.add_event(tracked_event(100 + i, 103 + i, i));
+    const uint64_t id = tracker.add_command(Packet::request(route, TMB_OP_READ_ECC, 0, {0}), 95);
+    EccNodeState state(1u << 2);
+    for (int i = 0; i < seen; i++) state.event(ecc_event(i, TMB_ECC_CORRECTED));
+    tracker.answer(id, read_response(state), 120);
+    prefixes = prefixes && tracker.take_errors().empty() && tracker.hypotheses() == 1;
+  }
+  check(prefixes, "tracker: a READ_ECC may see any prefix of the events its span allows, and fixes it");
+  {
+    EccTracker tracker(0, 1u << 2);
+    for (int i = 0; i < 10; i++) tracker.add_event(tracked_event(100 + i, 103 + i, i));
+    const uint64_t id = tracker.add_command(Packet::request(route, TMB_OP_READ_ECC, 0, {0}), 95);
+    EccNodeState state(1u << 2);
+    for (int i = 0; i < 5; i++) state.event(ecc_event(i, TMB_ECC_CORRECTED));
+    tracker.answer(id, read_response(state), 104);
+    check(!tracker.take_errors().empty(), "tracker: an event that cannot have come before the answer is refused");
+  }
+
+  // SET_ECC arms a next-write injection somewhere between 100 and 125: exactly one later write inverts
+  for (int variant = 0; variant < 3; variant++) {
+    EccTracker tracker(0, 1u << 2);
+    const uint32_t injection =
+        TMB_INJECT_VALID0 | 3u | (TMB_INJECT_ONCE << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_FUNCTIONAL;
+    const uint64_t id = tracker.add_command(Packet::request(route, TMB_OP_SET_ECC, 0, {1, injection}), 100);
+    Bits flips;
+    flips.set(3, true);
+    for (uint64_t cycle = 100; cycle < 140; cycle++) {
+      EccItem write;
+      write.low = write.high = cycle;
+      write.slot = 2;
+      const bool inverted = (variant == 0 && cycle == 115) || (variant == 1 && (cycle == 115 || cycle == 116)) ||
+                            (variant == 2 && cycle == 135);
+      if (inverted) write.flips = flips;
+      tracker.add_write(write);
+    }
+    tracker.answer(id, Packet::response(0, TMB_OP_SET_ECC, 0, TMB_ST_OK, {4, 1}), 125);
+    tracker.advance(200);
+    const bool refused = !tracker.take_errors().empty();
+    if (variant == 0) {
+      check(!refused && tracker.settled() && tracker.state().arrays[2].injection.mode == TMB_INJECT_OFF,
+            "tracker: a next-write injection taken by one write after the SET_ECC");
+    } else {
+      check(refused, variant == 1 ? "tracker: a next-write injection taken twice is refused"
+                                  : "tracker: a write after the answer that missed the injection is refused");
+    }
+  }
+
+  // CLEAR_ECC placed among events; the READ_ECC behind it decides where
+  {
+    EccTracker tracker(0, 1u << 2);
+    for (int i = 0; i < 4; i++) tracker.add_event(tracked_event(10 + i, 13 + i, i));
+    tracker.advance(50);
+    const uint64_t clear = tracker.add_command(Packet::request(route, TMB_OP_CLEAR_ECC, 0, {}), 60);
+    for (int i = 4; i < 8; i++) tracker.add_event(tracked_event(60 + i, 63 + i, i));
+    const uint64_t read = tracker.add_command(Packet::request(route, TMB_OP_READ_ECC, 0, {0}), 70);
+    tracker.answer(clear, Packet::response(0, TMB_OP_CLEAR_ECC, 0, TMB_ST_OK, {4, 1}), 80);
+    const bool open = tracker.hypotheses() > 1;
+    EccNodeState state(1u << 2);
+    for (int i = 0; i < 6; i++) state.event(ecc_event(i, TMB_ECC_CORRECTED));
+    state.clear(1u << 2);
+    for (int i = 6; i < 8; i++) state.event(ecc_event(i, TMB_ECC_CORRECTED));
+    tracker.answer(read, read_response(state), 90);
+    tracker.advance(200);
+    check(open && tracker.take_errors().empty() && tracker.settled() && tracker.state().next_number == 8,
+          "tracker: the READ_ECC after a CLEAR_ECC fixes which events came before the clear");
+  }
+}
+
 static void crc_cases() {
   // "123456789" as bytes is the standard check value 0xCBF43926; here 8 bytes "12345678"
   uint32_t crc = packet_crc({0x34333231u, 0x38373635u});
@@ -694,6 +783,7 @@ int main() {
   ecc_state_cases();
   ecc_command_cases();
   ecc_view_cases();
+  ecc_tracker_cases();
   secded_cases();
   repair_cases();
   crc_cases();

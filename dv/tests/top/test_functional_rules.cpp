@@ -31,10 +31,12 @@ TMB_TEST(func_read_before_active, 8000000) {
   for (int slot = 0; slot < 4; slot++) {
     const int array = node * 4 + slot;
     const SlotDesc& desc = session.slot(slot);
-    const std::string name = "slot " + std::to_string(slot) + " (latency " + std::to_string(desc.latency) + ")";
+    // An ECC array takes and returns D data bits, one clock after its read latency
+    const int latency = desc.latency + (desc.ecc ? 1 : 0);
+    const std::string name = "slot " + std::to_string(slot) + " (latency " + std::to_string(latency) + ")";
     const uint32_t row = static_cast<uint32_t>(harness.random_range(0, desc.depth - 1));
-    RowBits data = ones_below(desc.width);
-    set_row_bit(data, static_cast<int>(harness.random_range(0, desc.width - 1)), false);
+    RowBits data = ones_below(desc.data_width());
+    set_row_bit(data, static_cast<int>(harness.random_range(0, desc.data_width() - 1)), false);
     harness.func_write(array, true, row, data);
     harness.step(1);
     harness.func_write(array, false);
@@ -47,8 +49,8 @@ TMB_TEST(func_read_before_active, 8000000) {
       int data_clocks = 0;
     };
     auto watch = std::make_shared<Watch>();
-    const uint64_t reads_from = harness.cycle() + static_cast<uint64_t>(desc.latency) + 2;
-    const int width = desc.width;
+    const uint64_t reads_from = harness.cycle() + static_cast<uint64_t>(latency) + 2;
+    const int width = desc.data_width();
     harness.func_read(array, true, row);
     harness.every_cycle([&harness, watch, array, data, reads_from, name, width] {
       if (!watch->reading) return;
@@ -85,7 +87,9 @@ TMB_TEST(repair_change_under_writes, 8000000) {
   const int slot = 2;
   const SlotDesc& desc = session.slot(slot);
   const int depth = desc.depth;
-  const int column = static_cast<int>(harness.random_range(0, desc.width - 1));
+  // The replaced column holds a 1 in the stored word of the data written: on an ECC array a data column
+  const int data_bit = static_cast<int>(harness.random_range(0, desc.data_width() - 1));
+  const int column = desc.ecc ? ecc_data_column(data_bit) : data_bit;
   const uint32_t spare_column = TMB_REPAIR_COL0_VALID | static_cast<uint32_t>(column);  // new value, spare column 0
 
   // Every clock writes ones to row (cycle mod depth) of slot 2 of every node. Spare column 0 takes
@@ -94,7 +98,8 @@ TMB_TEST(repair_change_under_writes, 8000000) {
   bool writing = false;
   auto write_rows = [&] {
     for (int node = 0; node < session.nodes(); node++) {
-      harness.func_write(node * 4 + slot, writing, static_cast<uint32_t>((harness.cycle() + 1) % depth), ones_below(desc.width));
+      harness.func_write(node * 4 + slot, writing, static_cast<uint32_t>((harness.cycle() + 1) % depth),
+                         ones_below(desc.data_width()));
     }
   };
   harness.every_cycle(write_rows);

@@ -1,5 +1,4 @@
-#ifndef TMB_ECC_TRACKER_H
-#define TMB_ECC_TRACKER_H
+#pragma once
 
 #include <cstdint>
 #include <functional>
@@ -108,5 +107,3 @@ class EccTracker {
 };
 
 }  // namespace tmb
-
-#endif

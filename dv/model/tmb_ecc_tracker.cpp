@@ -1,4 +1,4 @@
-#include "ecc_tracker.h"
+#include "tmb_ecc_tracker.h"
 
 #include <algorithm>
 #include <cstdio>
