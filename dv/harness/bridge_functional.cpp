@@ -69,7 +69,14 @@ void ModelBridge::before_edge() {
 
 void ModelBridge::after_edge() {
   const uint64_t cycle = harness.cycle();
-  if (!harness.rst_n()) reset_low_cycle_ = cycle;
+  if (!harness.rst_n()) {
+    // A core reset clears the ECC state, however the test drove it
+    if (reset_low_cycle_ + 1 != cycle) {
+      for (auto& tracker : trackers_) tracker->reset();
+      for (auto& queue : staged_) queue.clear();
+    }
+    reset_low_cycle_ = cycle;
+  }
   if (harness.boot_done() && boot_done_cycle_ <= reset_low_cycle_) boot_done_cycle_ = cycle;
 
   // Functional traffic however driven turns the checks on, because its events reach the ECC state

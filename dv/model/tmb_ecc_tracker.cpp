@@ -319,6 +319,38 @@ bool EccTracker::resolve_front() {
 
     std::vector<Hypothesis> partial;
     apply_events(partial, hypothesis, event_forced);
+
+    // READ_STATUS changes nothing, so it only filters: a placement survives, consumed no further than it
+    // must be, when some placement of the open items gives the bits seen. This keeps the long runs of
+    // an ECC-view run from multiplying the placements at every poll.
+    if (opcode == TMB_OP_READ_STATUS) {
+      for (const Hypothesis& start : partial) {
+        Hypothesis base = start;
+        bool alive = true;
+        while (alive && base.write_position < write_forced) {
+          alive = apply_write(base, writes_[base.write_position - write_base_], &why);
+          base.write_position++;
+        }
+        if (!alive) continue;
+        std::vector<Hypothesis> reach{base};
+        bool match = false;
+        for (uint64_t event_position = event_forced; !match; event_position++) {
+          for (const Hypothesis& candidate : reach) {
+            std::vector<Hypothesis> seen;
+            act(candidate, seen, checked);
+            match = match || !seen.empty();
+          }
+          if (event_position >= event_allowed || match) break;
+          std::vector<Hypothesis> advanced;
+          for (const Hypothesis& candidate : reach) apply_events(advanced, candidate, event_position + 1);
+          reach.swap(advanced);
+        }
+        if (match) next.push_back(base);
+        if (checked && unchecked.size() < limit) unchecked.push_back(base);
+      }
+      continue;
+    }
+
     for (uint64_t event_position = event_forced;; event_position++) {
       for (const Hypothesis& start : partial) {
         Hypothesis branch = start;

@@ -451,6 +451,28 @@ static void ecc_tracker_cases() {
     }
   }
 
+  // READ_STATUS polls during a long run filter the placements without multiplying them
+  {
+    EccTracker tracker(0, 1u << 2);
+    for (int i = 0; i < 5000; i++) {
+      EccItem item = tracked_event(1000, kOpenEnd, i % 1024);
+      item.run = 2;
+      tracker.add_event(item);
+    }
+    bool quiet = true;
+    for (int poll = 0; poll < 10; poll++) {
+      const uint64_t id = tracker.add_command(Packet::request(tmb_route_unicast(0, 0), TMB_OP_READ_STATUS, 0, {}), 2000 + 400 * poll);
+      std::vector<uint32_t> words(21, 0);
+      tracker.answer(id, Packet::response(0, TMB_OP_READ_STATUS, 0, TMB_ST_OK, words), 2100 + 400 * poll);
+      quiet = quiet && tracker.hypotheses() == 1 && tracker.take_errors().empty();
+    }
+    const uint64_t id = tracker.add_command(Packet::request(tmb_route_unicast(0, 0), TMB_OP_READ_STATUS, 0, {}), 7000);
+    std::vector<uint32_t> words(21, 0);
+    words[0] = TMB_NODE_ECC_ALARM;
+    tracker.answer(id, Packet::response(0, TMB_OP_READ_STATUS, 0, TMB_ST_OK, words), 7100);
+    check(quiet && !tracker.take_errors().empty(), "tracker: READ_STATUS polls keep one placement, and a false alarm bit is refused");
+  }
+
   // CLEAR_ECC placed among events; the READ_ECC behind it decides where
   {
     EccTracker tracker(0, 1u << 2);

@@ -336,7 +336,10 @@ TMB_TEST(param_errors, 20000000) {
 
   // START payload
   expect(to_node(node, 1u << 3), TMB_OP_START, {production}, TMB_ST_PARAM_ERROR, "START of one word");
-  expect(to_node(node, 1u << 3), TMB_OP_START, {production | (1u << 6), 0}, TMB_ST_PARAM_ERROR,
+  // Bit 6 selects the ECC view, which slot 3 does not have; bit 7 is the lowest reserved bit
+  expect(to_node(node, 1u << 3), TMB_OP_START, {production | TMB_START_ECC_VIEW, 0}, TMB_ST_PARAM_ERROR,
+         "START in the ECC view of an array without ECC");
+  expect(to_node(node, 1u << 3), TMB_OP_START, {production | (1u << 7), 0}, TMB_ST_PARAM_ERROR,
          "START with a reserved bit");
   expect(to_node(node, 1u << 3), TMB_OP_START, {production | (5u << TMB_START_BACKGROUND_SHIFT), 0},
          TMB_ST_PARAM_ERROR, "START with background 5");
@@ -391,7 +394,7 @@ TMB_TEST(param_errors, 20000000) {
   parallel_only = true;
   session.configure(to_node(node), march_c_minus());
   session.start(to_node(node, 1u << 2), production);
-  expect(to_node(node, 1u << 2), TMB_OP_START, {production | (1u << 6), 0}, TMB_ST_STATE_ERROR,
+  expect(to_node(node, 1u << 2), TMB_OP_START, {production | (1u << 7), 0}, TMB_ST_STATE_ERROR,
          "START with a reserved bit on a running array");
   expect(to_node(node), TMB_OP_CONFIG_ALG, {0u, plain[0]}, TMB_ST_STATE_ERROR, "bad CONFIG_ALG while an array runs");
   expect(to_node(node, 1u << 2), TMB_OP_WRITE_REPAIR, {static_cast<uint32_t>(4096), 0}, TMB_ST_STATE_ERROR,
