@@ -244,7 +244,7 @@ void ModelBridge::check_write(int index, const PendingWrite& write) {
     if (desc.ecc && !resetting) {
       EccTracker& tracker = *trackers_[node];
       const bool armed = tracker.any([slot](const EccNodeState& state) { return state.arrays[slot].injection.applies(false); });
-      if (flips.any() || armed || tracker.commands_open()) {
+      if (flips.any() || armed || tracker.settings_open()) {
         EccItem item;
         item.low = cycle;
         item.high = cycle;
@@ -512,7 +512,7 @@ void ModelBridge::prepare_ecc_run(const Packet& request) {
       const std::optional<bool> agreed = tracker.all([&](const EccNodeState& state) {
         return state.arrays[slot].injection == tracker.state().arrays[slot].injection;
       });
-      const bool open = tracker.commands_open();
+      const bool open = tracker.settings_open();
       if (opcode == TMB_OP_START && !(request.payload.size() == 2 && (request.payload[0] & TMB_START_ECC_VIEW))) continue;
       if (!agreed || !*agreed || open) {
         harness.check(false, std::string(opcode_name(opcode)) + " of array " + std::to_string(node * build_.slots + slot) +
@@ -532,6 +532,7 @@ void ModelBridge::place_ecc_run(int node, uint64_t queued) {
     item.high = kOpenEnd;
     item.cycle = queued;
     item.run = node * build_.slots + run_item.event.slot;
+    item.position = run_item.position;
     item.slot = run_item.event.slot;
     if (run_item.take) {
       item.take = true;

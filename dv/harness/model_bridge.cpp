@@ -528,6 +528,17 @@ void ModelBridge::execute(Outstanding& item) {
     switch (opcode) {
       case TMB_OP_START:
       case TMB_OP_CLEAR_STATUS:
+        // A run cleared at a stop point made the test events before that point only
+        if (opcode == TMB_OP_CLEAR_STATUS && build_.desc(index).ecc) {
+          EccTracker& tracker = *trackers_[index / build_.slots];
+          if (watch.latest_timing) {
+            tracker.cut_run(index, op_position(index, static_cast<int>(watch.last_point[0]),
+                                               static_cast<int>(watch.last_point[1]), static_cast<int>(watch.last_point[2])),
+                            harness.cycle());
+          } else {
+            tracker.close_run(index, harness.cycle());
+          }
+        }
         watch = ArrayWatch{};
         watch.start_queued = item.queued;
         if (opcode == TMB_OP_START) {

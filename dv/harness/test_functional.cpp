@@ -85,3 +85,53 @@ TMB_TEST(functional_traffic, 3000000) {
                     std::to_string(stats.writes_checked) + " writes");
   session.finish();
 }
+
+// ECC VIEW UNDER THE MODEL
+
+// An ECC-view March C- on one node's ECC array with a stuck data cell (corrected, not a fail), two
+// stuck cells in one code word (uncorrectable fails) and a next-write test injection, with READ_ECC
+// polls while it runs. The fail stream, the counts and the log are the model's.
+TMB_TEST(ecc_view_run, 6000000) {
+  Session session(harness);
+  session.boot();
+  int slot = -1;
+  for (int index = 0; index < 4; index++) {
+    if (session.slot(index).ecc) slot = index;
+  }
+  harness.require(slot >= 0, "no ECC slot in this build");
+  const SlotDesc& desc = session.slot(slot);
+  const int node = static_cast<int>(harness.random_range(0, session.nodes() - 1));
+  const int array = node * 4 + slot;
+  const int stuck_row = static_cast<int>(harness.random_range(0, desc.depth - 1));
+  const int double_row = (stuck_row + 1 + static_cast<int>(harness.random_range(0, desc.depth - 2))) % desc.depth;
+  auto stick = [&](int row, int column, bool value) {
+    harness.ram(node, slot).inject(std::string(value ? "SA1" : "SA0") + " row=" + std::to_string(row) +
+                                       " bit=" + std::to_string(column),
+                                   harness.cycle());
+  };
+  stick(stuck_row, ecc_data_column(static_cast<int>(harness.random_range(0, desc.data_width() - 1))), true);
+  stick(double_row, ecc_data_column(3), true);
+  stick(double_row, ecc_data_column(41), true);  // same checkerboard phase as bit 3
+
+  session.configure(to_node(node), march_c_minus());
+  session.set_ecc(to_node(node, 1u << slot), true, 0,
+                  inject_word(7, true, 0, false, TMB_INJECT_ONCE, false, true));
+  const uint32_t flags = start_flags(true, false, false, TMB_BG_CHECKERBOARD) | TMB_START_ECC_VIEW;
+  harness.check(session.start(to_node(node, 1u << slot), flags).status() == TMB_ST_OK, "ECC-view START refused");
+  for (int poll = 0; poll < 3; poll++) {
+    harness.step(static_cast<uint64_t>(desc.depth));
+    session.read_ecc(array);
+  }
+  session.run({array}, 4000000);
+  session.check_stream(array);
+  const EccRead read = session.read_ecc(array);
+  harness.check(read.uncorrectable > 0 && read.corrected > 0 && read.first_uncorrectable &&
+                    read.first_uncorrectable->row == double_row,
+                "ECC-view run: " + std::to_string(read.corrected) + " corrected, " +
+                    std::to_string(read.uncorrectable) + " uncorrectable code words");
+  const std::vector<uint32_t> status = session.status(node);
+  harness.check((status[0] & TMB_NODE_ECC_ALARM) && (Session::slot_word(status, slot) & TMB_SLOT_ECC_VIEW),
+                "READ_STATUS shows no alarm or no ECC view after the run");
+  session.tap_status();
+  session.finish();
+}

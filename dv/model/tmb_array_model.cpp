@@ -148,6 +148,7 @@ void ArrayModel::start(const RunSettings& settings) {
   ra_cols = 0;
   run = settings;
   cursor = Cursor{};
+  operations_issued = 0;
   stop_cause = TMB_STOP_NONE;
   stop_element = 0;
   stop_op = 0;
@@ -428,6 +429,7 @@ void ArrayModel::run_until_stop(NodeModel& node_model) {
       }
     }
     time++;
+    operations_issued++;
 
     // Next operation
     if (cursor.op < last_op) {

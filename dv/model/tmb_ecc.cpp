@@ -257,7 +257,7 @@ void EccNodeState::set(uint32_t slot_mask, uint32_t word0, uint32_t word1) {
   }
 }
 
-void EccNodeState::clear(uint32_t slot_mask, bool whole_setting) {
+void EccNodeState::clear(uint32_t slot_mask) {
   for (int slot = 0; slot < kEccMaxSlots; slot++) {
     if (!(slot_mask & (1u << slot))) continue;
     EccArrayState& array = arrays[slot];
@@ -265,8 +265,7 @@ void EccNodeState::clear(uint32_t slot_mask, bool whole_setting) {
     array.uncorrectable = 0;
     array.not_logged = 0;
     array.first_uncorrectable.reset();
-    array.injection.mode = TMB_INJECT_OFF;
-    if (whole_setting) array.injection = EccInjection{};
+    array.injection = EccInjection{};
     array.holding.reset();
   }
   log.clear();

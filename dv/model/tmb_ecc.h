@@ -132,9 +132,7 @@ class EccNodeState {
   Bits write(int slot, bool test_write);
   // Commands in their decode clock, parameters already checked
   void set(uint32_t slot_mask, uint32_t word0, uint32_t word1);
-  // Turning injection off sets the mode to off; with whole_setting the positions and flags are zeroed
-  // too, which the specification leaves open
-  void clear(uint32_t slot_mask, bool whole_setting = false);
+  void clear(uint32_t slot_mask);
   // READ_ECC response payload. With late_entry a held event that the acknowledge makes room for enters
   // the log ahead of the read, which the specification leaves free.
   std::vector<uint32_t> read(int slot, uint32_t word0, bool late_entry);

@@ -44,6 +44,33 @@ void EccTracker::close_run(int array, uint64_t high) {
   }
 }
 
+void EccTracker::cut_run(int array, uint64_t position, uint64_t high) {
+  auto first_cut = [&](const std::vector<EccItem>& list) {
+    size_t cut = list.size();
+    while (cut > 0 && list[cut - 1].run == array && list[cut - 1].high == kOpenEnd && list[cut - 1].position >= position) cut--;
+    return cut;
+  };
+  const uint64_t event_cut = event_base_ + first_cut(events_);
+  const uint64_t write_cut = write_base_ + first_cut(writes_);
+  std::vector<Hypothesis> kept;
+  for (const Hypothesis& hypothesis : hypotheses_) {
+    if (hypothesis.event_position <= event_cut && hypothesis.write_position <= write_cut) kept.push_back(hypothesis);
+  }
+  if (kept.empty()) {
+    errors_.push_back("node " + std::to_string(node_) + ": every placement had taken events of the run of array " +
+                      std::to_string(array) + " from beyond its stop point");
+    for (Hypothesis& hypothesis : hypotheses_) {
+      hypothesis.event_position = std::min(hypothesis.event_position, event_cut);
+      hypothesis.write_position = std::min(hypothesis.write_position, write_cut);
+    }
+    kept = hypotheses_;
+  }
+  hypotheses_.swap(kept);
+  events_.resize(event_cut - event_base_);
+  writes_.resize(write_cut - write_base_);
+  close_run(array, high);
+}
+
 uint64_t EccTracker::add_command(const Packet& request, uint64_t low) {
   EccCommand command;
   command.id = next_id_++;
@@ -63,6 +90,12 @@ void EccTracker::answer(uint64_t id, const std::optional<Packet>& response, uint
     break;
   }
   while (!commands_.empty() && commands_.front().answered) resolve_front();
+}
+
+bool EccTracker::settings_open() const {
+  return std::any_of(commands_.begin(), commands_.end(), [](const EccCommand& command) {
+    return command.request.opcode() == TMB_OP_SET_ECC || command.request.opcode() == TMB_OP_CLEAR_ECC;
+  });
 }
 
 bool EccTracker::settled() const { return hypotheses_.size() == 1 && commands_.empty() && events_.empty() && writes_.empty(); }
@@ -254,12 +287,8 @@ bool EccTracker::resolve_front() {
       }
       case TMB_OP_CLEAR_ECC: {
         Hypothesis after = hypothesis;
-        after.state.clear(mask, false);
-        Hypothesis whole = hypothesis;
-        whole.state.clear(mask, true);
-        const bool same = whole.state == after.state;
+        after.state.clear(mask);
         out.push_back(std::move(after));
-        if (!same) out.push_back(std::move(whole));
         return;
       }
       case TMB_OP_READ_ECC: {
@@ -307,9 +336,14 @@ bool EccTracker::resolve_front() {
   std::vector<Hypothesis> unchecked;  // every placement, for going on after a mismatch
   std::string why;
   for (const Hypothesis& hypothesis : hypotheses_) {
-    // An event reaching the state in the decode clock comes after the command, and a write in it before
+    // An event reaching the state in the decode clock comes after the command, except that SET_ECC's
+    // logging enable applies from the next clock, and a write in the decode clock comes before it
+    const bool event_first = opcode == TMB_OP_SET_ECC;
     uint64_t event_forced = hypothesis.event_position;
-    while (event_forced < event_end && events_[event_forced - event_base_].high < command.low) event_forced++;
+    while (event_forced < event_end && (events_[event_forced - event_base_].high < command.low ||
+                                        (event_first && events_[event_forced - event_base_].high == command.low))) {
+      event_forced++;
+    }
     uint64_t event_allowed = event_forced;
     while (event_allowed < event_end && events_[event_allowed - event_base_].low < command.high) event_allowed++;
     uint64_t write_forced = hypothesis.write_position;

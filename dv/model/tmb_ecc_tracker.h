@@ -19,6 +19,7 @@ struct EccItem {
   uint64_t low = 0;
   uint64_t high = kOpenEnd;
   int run = -1;  // array of the ECC-view run it belongs to, -1 for functional traffic
+  uint64_t position = 0;  // operation of that run that made it
   uint64_t cycle = 0;  // cycle it was seen, for messages
 
   // Events: one event, an event that may or may not happen, or a group of alternative event lists
@@ -57,6 +58,9 @@ class EccTracker {
   void add_write(EccItem item);
   // Sets the high end of every open item of an ECC-view run (the testbench saw the run end)
   void close_run(int array, uint64_t high);
+  // A run abandoned at a stop point: its open items from that operation on never happen, and the rest
+  // have happened by high. They are the last items of their node.
+  void cut_run(int array, uint64_t position, uint64_t high);
   uint64_t add_command(const Packet& request, uint64_t low);
   // The response of a command, or none when it was dropped by rule; at is the cycle it came
   void answer(uint64_t id, const std::optional<Packet>& response, uint64_t at);
@@ -71,6 +75,8 @@ class EccTracker {
   std::optional<bool> all(const std::function<bool(const EccNodeState&)>& property) const;
   bool any(const std::function<bool(const EccNodeState&)>& property) const;
   bool commands_open() const { return !commands_.empty(); }
+  // A SET_ECC or CLEAR_ECC not yet placed, which may change an injection setting
+  bool settings_open() const;
   bool items_open() const { return !events_.empty() || !writes_.empty(); }
   uint64_t settled_since() const { return settled_since_; }
 

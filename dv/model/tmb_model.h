@@ -159,6 +159,7 @@ class ArrayModel {
   bool granted = false;               // the design showed a grant for this run, held until done or cleared
   bool in_flight = false;             // started and not yet seen done by the testbench
   uint64_t time = 0;
+  uint64_t operations_issued = 0;  // of the current run, counted from its START
   RepairRegister repair;
   uint32_t ra_result = 0;  // 0 not run, 1 no fails, 2 repaired, 3 unrepairable
   RepairRegister ra_repair;
@@ -208,8 +209,9 @@ class ArrayModel {
 
 // Test writes and reads of an ECC-view run as they reach the node's ECC state, in issue order
 struct EccRunItem {
-  bool take = false;  // a test write took a next-write injection
-  EccEvent event;     // otherwise a test read's event
+  bool take = false;      // a test write took a next-write injection
+  EccEvent event;         // otherwise a test read's event
+  uint64_t position = 0;  // operation of the run that made it, counted from 0
 };
 
 // NODE

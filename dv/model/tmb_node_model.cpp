@@ -31,6 +31,7 @@ Bits NodeModel::ecc_test_write(int slot) {
     EccRunItem item;
     item.take = true;
     item.event.slot = slot;
+    item.position = arrays[slot]->operations_issued;
     ecc_run_items.push_back(item);
   }
   return flips;
@@ -43,6 +44,7 @@ void NodeModel::ecc_test_event(const EccEvent& event) {
   }
   EccRunItem item;
   item.event = event;
+  item.position = arrays[event.slot]->operations_issued;
   ecc_run_items.push_back(item);
 }
 

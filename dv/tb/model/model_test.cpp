@@ -262,7 +262,7 @@ static void ecc_state_cases() {
             TMB_INJECT_VALID0 | 5u | TMB_INJECT_VALID1 | (70u << 16) | (TMB_INJECT_ALWAYS << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_TEST);
   check(state.write(2, true).popcount() == 2 && state.write(2, true).popcount() == 2, "every-write setting stays");
   state.clear(1u << 2);
-  check(state.arrays[2].injection.mode == TMB_INJECT_OFF, "CLEAR_ECC turns injection off");
+  check(state.arrays[2].injection.word() == 0, "CLEAR_ECC zeroes the injection setting, positions included");
 }
 
 // ECC COMMANDS AND THE ECC VIEW
