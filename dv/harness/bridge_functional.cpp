@@ -59,10 +59,10 @@ void ModelBridge::before_edge() {
   for (int index = 0; index < build_.arrays(); index++) {
     Sampled& sample = sampled_[index];
     sample.read = harness.func_read_enabled(index);
-    sample.read_row = harness.func_read_address(index);
+    sample.read_row = sample.read ? harness.func_read_address(index) : 0;
     sample.write = harness.func_write_enabled(index);
-    sample.write_row = harness.func_write_address(index);
-    sample.data = to_bits(harness.func_write_value(index));
+    sample.write_row = sample.write ? harness.func_write_address(index) : 0;
+    sample.data = sample.write ? to_bits(harness.func_write_value(index)) : Bits{};
     sample.active = harness.test_active(index);
   }
 }
@@ -95,7 +95,7 @@ void ModelBridge::after_edge() {
 
       // The RAMs' accesses of this edge
       for (int spare = 0; spare < 2; spare++) {
-        SramInstance* instance = harness.find_ram(index / build_.slots, index % build_.slots, spare != 0);
+        SramInstance* instance = array_rams_[index][spare];
         if (!instance) continue;
         for (const SramAccess& access : instance->accesses) {
           ram_log_[index][spare].push_back({access, sample.active || active_after, false});
@@ -513,7 +513,9 @@ void ModelBridge::prepare_ecc_run(const Packet& request) {
         return state.arrays[slot].injection == tracker.state().arrays[slot].injection;
       });
       const bool open = tracker.settings_open();
-      if (opcode == TMB_OP_START && !(request.payload.size() == 2 && (request.payload[0] & TMB_START_ECC_VIEW))) continue;
+      const bool ecc_view = opcode == TMB_OP_START ? request.payload.size() == 2 && (request.payload[0] & TMB_START_ECC_VIEW)
+                                                   : model_node.arrays[slot]->run.ecc_view;
+      if (!ecc_view) continue;
       if (!agreed || !*agreed || open) {
         harness.check(false, std::string(opcode_name(opcode)) + " of array " + std::to_string(node * build_.slots + slot) +
                                  " was sent while the node's injection setting is not known (an ECC command is "

@@ -122,9 +122,11 @@ ModelBridge::ModelBridge(Harness& harness_in) : harness(harness_in) {
   repair_before_reset_.assign(arrays, RepairRegister{});
   make_model();
   SramRegistry::get().record = true;
+  array_rams_.assign(arrays, {nullptr, nullptr});
   for (int index = 0; index < arrays; index++) {
     for (bool spare : {false, true}) {
       SramInstance* instance = harness.find_ram(index / build_.slots, index % build_.slots, spare);
+      array_rams_[index][spare ? 1 : 0] = instance;
       if (instance) ram_instances_.push_back(instance);
     }
   }

@@ -353,6 +353,7 @@ class ModelBridge {
   std::vector<std::optional<FunctionalResult>> shown_;  // what the port must hold, when defined
   std::vector<std::vector<RepairWindow>> repair_windows_;
   std::vector<SramInstance*> ram_instances_;
+  std::vector<std::array<SramInstance*, 2>> array_rams_;  // main and spare-row RAM of each array
   uint64_t next_window_ = 1;
   struct Staged {
     bool window = false;  // a read across a repair change, placed once the change is known
