@@ -155,6 +155,9 @@ void ModelBridge::after_edge() {
                                                         " has no ECC but raises a read flag at cycle " +
                                                         std::to_string(cycle));
       }
+      // Without ECC the port shows the RAM output through the steering, which a repair change moves,
+      // and a core reset may clear the output register of an ECC array
+      if ((!desc.ecc && repair_open(index, cycle, cycle)) || !harness.rst_n()) shown_[index].reset();
       if (shown_[index] && !active_after) {
         const FunctionalResult& want = *shown_[index];
         harness.check(port == want.data && corrected == want.corrected && uncorrectable == want.uncorrectable,
