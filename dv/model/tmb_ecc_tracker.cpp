@@ -81,15 +81,19 @@ uint64_t EccTracker::add_command(const Packet& request, uint64_t low) {
 }
 
 void EccTracker::answer(uint64_t id, const std::optional<Packet>& response, uint64_t at) {
-  // A node decodes in command order, so every earlier command was decoded before this answer
+  // A node decodes in command order, so every command up to this one was decoded before its answer. A
+  // response dropped by rule tells only that the command ran, some time after the drop.
   for (EccCommand& command : commands_) {
-    command.high = std::min(command.high, at);
+    if (response) command.high = std::min(command.high, at);
     if (command.id != id) continue;
     command.answered = true;
     command.seen = response;
+    if (!response) command.high = std::min(command.high, at + kDroppedDecode);
     break;
   }
-  while (!commands_.empty() && commands_.front().answered) resolve_front();
+  while (!commands_.empty() && commands_.front().answered && commands_.front().high <= std::max(at, now_)) {
+    resolve_front();
+  }
 }
 
 bool EccTracker::settings_open() const {
@@ -221,6 +225,7 @@ void EccTracker::drop_consumed() {
 
 void EccTracker::advance(uint64_t now) {
   now_ = now;
+  while (!commands_.empty() && commands_.front().answered && commands_.front().high <= now) resolve_front();
   if (!commands_.empty()) return;
 
   // Every later command is decoded after now, so whatever reached the state before now comes first

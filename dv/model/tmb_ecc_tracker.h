@@ -13,6 +13,8 @@
 namespace tmb {
 
 constexpr uint64_t kOpenEnd = std::numeric_limits<uint64_t>::max();
+// Clocks within which a command whose response was dropped by rule has been decoded
+constexpr uint64_t kDroppedDecode = 4000;
 
 // Something that reaches a node's ECC state in one clock of a known span [low, high]
 struct EccItem {
