@@ -1932,8 +1932,9 @@ as not logged. Functional traffic is never stalled. Each entry is stamped as it 
 node's 16-bit running event number, which starts at 0 after a core reset and counts logged entries
 modulo 65,536. CLEAR_ECC does not restart it.
 
-The node's ECC alarm is high while some ECC array of the node has a nonzero uncorrectable count, or a
-nonzero threshold and a corrected count at or above it. ``irq_ecc`` is a register, high two clocks
+The node's ECC alarm is a register, one clock behind the counts and the threshold, that is high while
+some ECC array of the node has a nonzero uncorrectable count, or a nonzero threshold and a corrected
+count at or above it. ``irq_ecc`` is a register, high two clocks
 after some node's alarm is high.
 
 Injection
@@ -2219,7 +2220,7 @@ Where requests meet
    * - SET_ECC and an event in its decode clock
      - the event is logged or not by the functional logging enable from before the SET_ECC
    * - SET_ECC lowering the threshold below a count already reached
-     - the node's alarm rises in the next clock, and ``irq_ecc`` two clocks later
+     - the node's alarm rises in the second clock after the decode, and ``irq_ecc`` two clocks later
    * - a functional read of an ECC array and a write of its repair register
      - the read gives no event, and its data is not defined (see ECC-protected arrays)
    * - READ_ECC of one node from both ports

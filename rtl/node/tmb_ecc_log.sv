@@ -26,7 +26,6 @@ module tmb_ecc_log
 
   // NODE SETTINGS
   ecc_settings_t settings;
-  logic [ECC_COUNT_BITS-1:0] threshold_next;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -39,8 +38,6 @@ module tmb_ecc_log
       };
     end
   end
-
-  assign threshold_next = ctrl.set ? ctrl.settings.threshold : settings.threshold;
 
   // verilator lint_off UNUSEDSIGNAL
   // Reserved fields are checked at the decode
@@ -64,9 +61,7 @@ module tmb_ecc_log
   ecc_event_t [SLOTS-1:0] hold_event;
   logic [SLOTS-1:0] grant;
   logic [SLOTS-1:0][ECC_COUNT_BITS-1:0] corrected;
-  logic [SLOTS-1:0][ECC_COUNT_BITS-1:0] corrected_next;
   logic [SLOTS-1:0][ECC_COUNT_BITS-1:0] uncorrectable;
-  logic [SLOTS-1:0][ECC_COUNT_BITS-1:0] uncorrectable_next;
   logic [SLOTS-1:0][ECC_COUNT_BITS-1:0] not_logged;
   logic [SLOTS-1:0] first_valid;
   ecc_event_t [SLOTS-1:0] first_event;
@@ -80,6 +75,8 @@ module tmb_ecc_log
       logic [ECC_COUNT_BITS-1:0] uncorrectable_count;
       logic [ECC_COUNT_BITS-1:0] not_logged_count;
       logic [ECC_COUNT_BITS-1:0] not_logged_next;
+      logic [ECC_COUNT_BITS-1:0] corrected_next;
+      logic [ECC_COUNT_BITS-1:0] uncorrectable_next;
       logic has_uncorrectable;
       logic hold_full;
       ecc_event_t hold_data;
@@ -133,12 +130,12 @@ module tmb_ecc_log
 
       // Counts
       always_comb begin
-        corrected_next[slot] = cleared[slot] ? '0 : corrected_count;
-        uncorrectable_next[slot] = cleared[slot] ? '0 : uncorrectable_count;
+        corrected_next = cleared[slot] ? '0 : corrected_count;
+        uncorrectable_next = cleared[slot] ? '0 : uncorrectable_count;
         not_logged_next = cleared[slot] ? '0 : not_logged_count;
         if (counted[slot]) begin
-          corrected_next[slot] = saturating_add(corrected_next[slot], corrected_words);
-          uncorrectable_next[slot] = saturating_add(uncorrectable_next[slot], uncorrectable_words);
+          corrected_next = saturating_add(corrected_next, corrected_words);
+          uncorrectable_next = saturating_add(uncorrectable_next, uncorrectable_words);
         end
         if (drop[slot]) begin
           not_logged_next = saturating_add(not_logged_next, WORD_COUNT_BITS'(1));
@@ -151,8 +148,8 @@ module tmb_ecc_log
           uncorrectable_count <= '0;
           not_logged_count <= '0;
         end else begin
-          corrected_count <= corrected_next[slot];
-          uncorrectable_count <= uncorrectable_next[slot];
+          corrected_count <= corrected_next;
+          uncorrectable_count <= uncorrectable_next;
           not_logged_count <= not_logged_next;
         end
       end
@@ -224,9 +221,7 @@ module tmb_ecc_log
       assign hold_valid[slot] = 1'b0;
       assign hold_event[slot] = '0;
       assign corrected[slot] = '0;
-      assign corrected_next[slot] = '0;
       assign uncorrectable[slot] = '0;
-      assign uncorrectable_next[slot] = '0;
       assign not_logged[slot] = '0;
       assign first_valid[slot] = 1'b0;
       assign first_event[slot] = '0;
@@ -379,13 +374,15 @@ module tmb_ecc_log
   end
 
   // ALARM
-  // Formed from the next counts and threshold, so the alarm register matches the count registers.
+  // Formed from the count and threshold registers, a clock behind them, because the decode's
+  // command pulses already reach the counts late in their clock.
   logic [SLOTS-1:0] uncorrectable_any;
   logic [SLOTS-1:0] threshold_reached;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_alarm
-    assign uncorrectable_any[slot] = uncorrectable_next[slot] != '0;
-    assign threshold_reached[slot] = threshold_next != '0 && corrected_next[slot] >= threshold_next;
+    assign uncorrectable_any[slot] = uncorrectable[slot] != '0;
+    assign threshold_reached[slot] = settings.threshold != '0 &&
+        corrected[slot] >= settings.threshold;
   end
 
   always_ff @(posedge clk) begin

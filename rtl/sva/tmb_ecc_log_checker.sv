@@ -342,10 +342,13 @@ module tmb_ecc_log_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst) alarm == alarm_expected)
+  // The alarm registers follow the counts and the threshold by one clock
+  assert property (@(posedge clk) disable iff (rst) ##1 alarm == $past(alarm_expected))
   else $error("ecc log: alarm differs from the counts and threshold");
 
-  assert property (@(posedge clk) disable iff (rst) uncorrectable_seen == uncorrectable_expected)
+  assert property (@(posedge clk) disable iff (rst) ##1 uncorrectable_seen == $past(
+      uncorrectable_expected
+  ))
   else $error("ecc log: uncorrectable summary differs from the counts");
 endmodule
 
