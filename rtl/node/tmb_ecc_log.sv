@@ -129,16 +129,25 @@ module tmb_ecc_log
       assign hold_event[slot] = hold_data;
 
       // Counts
+      // The sums are formed from the registers alone and the clear selects last, because the
+      // decode's command pulses arrive late in their clock.
+      logic [ECC_COUNT_BITS-1:0] corrected_sum;
+      logic [ECC_COUNT_BITS-1:0] uncorrectable_sum;
+      logic [ECC_COUNT_BITS-1:0] not_logged_sum;
+
+      assign corrected_sum = saturating_add(corrected_count, corrected_words);
+      assign uncorrectable_sum = saturating_add(uncorrectable_count, uncorrectable_words);
+      assign not_logged_sum = saturating_add(not_logged_count, WORD_COUNT_BITS'(1));
+
       always_comb begin
-        corrected_next = cleared[slot] ? '0 : corrected_count;
-        uncorrectable_next = cleared[slot] ? '0 : uncorrectable_count;
-        not_logged_next = cleared[slot] ? '0 : not_logged_count;
-        if (counted[slot]) begin
-          corrected_next = saturating_add(corrected_next, corrected_words);
-          uncorrectable_next = saturating_add(uncorrectable_next, uncorrectable_words);
-        end
-        if (drop[slot]) begin
-          not_logged_next = saturating_add(not_logged_next, WORD_COUNT_BITS'(1));
+        if (cleared[slot]) begin
+          corrected_next = counted[slot] ? ECC_COUNT_BITS'(corrected_words) : '0;
+          uncorrectable_next = counted[slot] ? ECC_COUNT_BITS'(uncorrectable_words) : '0;
+          not_logged_next = drop[slot] ? ECC_COUNT_BITS'(1) : '0;
+        end else begin
+          corrected_next = counted[slot] ? corrected_sum : corrected_count;
+          uncorrectable_next = counted[slot] ? uncorrectable_sum : uncorrectable_count;
+          not_logged_next = drop[slot] ? not_logged_sum : not_logged_count;
         end
       end
 
@@ -279,8 +288,12 @@ module tmb_ecc_log
   logic [ECC_EVENT_NUMBER_BITS-1:0] head_number;
   logic [ECC_EVENT_NUMBER_BITS-1:0] next_number;
   logic [ECC_EVENT_NUMBER_BITS-1:0] acknowledge_offset;
+  logic acknowledge_match;
   logic acknowledge_hit;
+  logic [COUNT_BITS-1:0] acknowledge_removed;
   logic [COUNT_BITS-1:0] removed;
+  logic [INDEX_BITS-1:0] read_head;
+  logic [COUNT_BITS-1:0] entries_left;
 
   always_ff @(posedge clk) begin
     if (write) begin
@@ -288,10 +301,16 @@ module tmb_ecc_log
     end
   end
 
+  // The acknowledge is worked out from the payload and the log alone, and the read pulse from the
+  // decode only selects it at the end.
   assign acknowledge_offset = ctrl.read_request.acknowledge - head_number;
-  assign acknowledge_hit = ctrl.read && ctrl.read_request.acknowledge_valid &&
+  assign acknowledge_match = ctrl.read_request.acknowledge_valid &&
       acknowledge_offset < ECC_EVENT_NUMBER_BITS'(log_count);
-  assign removed = acknowledge_hit ? COUNT_BITS'(acknowledge_offset) + 1'b1 : '0;
+  assign acknowledge_removed = acknowledge_match ? COUNT_BITS'(acknowledge_offset) + 1'b1 : '0;
+  assign acknowledge_hit = ctrl.read && acknowledge_match;
+  assign removed = acknowledge_hit ? acknowledge_removed : '0;
+  assign read_head = head + INDEX_BITS'(acknowledge_removed);
+  assign entries_left = log_count - acknowledge_removed;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -311,8 +330,8 @@ module tmb_ecc_log
         log_count <= COUNT_BITS'(move);
         head_number <= next_number;
       end else begin
-        head <= head + INDEX_BITS'(removed);
-        log_count <= log_count - removed + COUNT_BITS'(move);
+        head <= acknowledge_hit ? read_head : head;
+        log_count <= (acknowledge_hit ? entries_left : log_count) + COUNT_BITS'(move);
         if (acknowledge_hit) begin
           head_number <= ctrl.read_request.acknowledge + 1'b1;
         end
@@ -322,13 +341,9 @@ module tmb_ecc_log
 
   // READ SNAPSHOT
   // Taken from the registers of the read's clock, so an entry moving in that clock is left out.
-  logic [INDEX_BITS-1:0] read_head;
-  logic [COUNT_BITS-1:0] entries_left;
   logic [COUNT_BITS-1:0] entries_most;
   logic [COUNT_BITS-1:0] entries_returned;
 
-  assign read_head = head + INDEX_BITS'(removed);
-  assign entries_left = log_count - removed;
   assign entries_most = (ctrl.read_request.max_entries == '0 ||
       COUNT_BITS'(ctrl.read_request.max_entries) > LOG_FULL) ? LOG_FULL :
       COUNT_BITS'(ctrl.read_request.max_entries);
