@@ -98,7 +98,7 @@ void ModelBridge::after_edge() {
         SramInstance* instance = array_rams_[index][spare];
         if (!instance) continue;
         for (const SramAccess& access : instance->accesses) {
-          ram_log_[index][spare].push_back({access, sample.active || active_after, false});
+          ram_log_[index][spare].push_back({access, sample.active || active_after, false, false});
         }
         instance->accesses.clear();
       }
@@ -134,7 +134,7 @@ void ModelBridge::after_edge() {
         std::deque<LoggedAccess>& log = ram_log_[index][spare];
         while (!log.empty() && log.front().access.cycle + latency + 2 < cycle) {
           const LoggedAccess& old = log.front();
-          harness.check(!old.access.write || old.claimed || old.held,
+          harness.check(!old.access.write || old.write_claimed || old.held,
                         "array " + std::to_string(index) + (spare ? " spare-row RAM" : " main RAM") + " written at row " +
                             std::to_string(old.access.write_addr) + " in cycle " + std::to_string(old.access.cycle) +
                             " with no functional write and no test");
@@ -179,10 +179,11 @@ void ModelBridge::after_edge() {
 const SramAccess* ModelBridge::find_access(int index, bool spare, bool write, int address, uint64_t from, uint64_t to) {
   for (LoggedAccess& logged : ram_log_[index][spare ? 1 : 0]) {
     const SramAccess& access = logged.access;
-    if (access.cycle < from || access.cycle > to) continue;
+    bool& claimed = write ? logged.write_claimed : logged.read_claimed;
+    if (claimed || access.cycle < from || access.cycle > to) continue;
     const bool match = write ? (access.write && access.write_addr == address) : (access.read && access.read_addr == address);
     if (!match) continue;
-    logged.claimed = true;
+    claimed = true;
     return &access;
   }
   return nullptr;

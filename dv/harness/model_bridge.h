@@ -296,8 +296,9 @@ class ModelBridge {
   };
   struct LoggedAccess {
     SramAccess access;
-    bool held = false;     // a test held the array in that clock
-    bool claimed = false;  // a functional request accounts for it
+    bool held = false;           // a test held the array in that clock
+    bool read_claimed = false;   // a functional request accounts for its read
+    bool write_claimed = false;  // and for its write
   };
   const SramAccess* find_access(int index, bool spare, bool write, int address, uint64_t from, uint64_t to);
   void check_write(int index, const PendingWrite& write);
