@@ -213,7 +213,7 @@ void ModelBridge::check_write(int index, const PendingWrite& write) {
     registers.push_back(repair_before_reset_[index]);
   }
 
-  const SramAccess* main_access = find_access(index, false, true, static_cast<int>(row), cycle, last);
+  const SramAccess* main_access = find_access(index, false, true, static_cast<int>(row), cycle, cycle);
   if (!main_access) {
     harness.check(false, name + " did not reach the main RAM");
     return;
@@ -286,8 +286,11 @@ void ModelBridge::finish_read(int index, FunctionalRead& read) {
   auto fetched = [&](const RepairRegister& repair, bool& spare_hit, bool& found) {
     const int spare_row = spare_row_of(repair, static_cast<int>(read.row));
     spare_hit = spare_row >= 0;
+    // The main RAM takes a read in the clock it is presented; a spare-row RAM may take it later, except
+    // at a clock where test_active changes, whose read may not have been taken at all
+    const uint64_t until = spare_hit && !read.near_active ? last : read.presented;
     const SramAccess* access =
-        find_access(index, spare_hit, false, spare_hit ? spare_row : static_cast<int>(read.row), read.presented, last);
+        find_access(index, spare_hit, false, spare_hit ? spare_row : static_cast<int>(read.row), read.presented, until);
     found = access != nullptr;
     return found ? row_bits(access->read_data, desc.width + 2) : Bits{};
   };
