@@ -59,17 +59,24 @@ void ModelBridge::before_edge() {
   for (int index = 0; index < build_.arrays(); index++) {
     Sampled& sample = sampled_[index];
     sample.read = harness.func_read_enabled(index);
-    sample.read_row = harness.func_read_address(index);
+    sample.read_row = sample.read ? harness.func_read_address(index) : 0;
     sample.write = harness.func_write_enabled(index);
-    sample.write_row = harness.func_write_address(index);
-    sample.data = to_bits(harness.func_write_value(index));
+    sample.write_row = sample.write ? harness.func_write_address(index) : 0;
+    sample.data = sample.write ? to_bits(harness.func_write_value(index)) : Bits{};
     sample.active = harness.test_active(index);
   }
 }
 
 void ModelBridge::after_edge() {
   const uint64_t cycle = harness.cycle();
-  if (!harness.rst_n()) reset_low_cycle_ = cycle;
+  if (!harness.rst_n()) {
+    // A core reset clears the ECC state, however the test drove it
+    if (reset_low_cycle_ + 1 != cycle) {
+      for (auto& tracker : trackers_) tracker->reset();
+      for (auto& queue : staged_) queue.clear();
+    }
+    reset_low_cycle_ = cycle;
+  }
   if (harness.boot_done() && boot_done_cycle_ <= reset_low_cycle_) boot_done_cycle_ = cycle;
 
   // Functional traffic however driven turns the checks on, because its events reach the ECC state
@@ -88,7 +95,7 @@ void ModelBridge::after_edge() {
 
       // The RAMs' accesses of this edge
       for (int spare = 0; spare < 2; spare++) {
-        SramInstance* instance = harness.find_ram(index / build_.slots, index % build_.slots, spare != 0);
+        SramInstance* instance = array_rams_[index][spare];
         if (!instance) continue;
         for (const SramAccess& access : instance->accesses) {
           ram_log_[index][spare].push_back({access, sample.active || active_after, false});
@@ -237,7 +244,7 @@ void ModelBridge::check_write(int index, const PendingWrite& write) {
     if (desc.ecc && !resetting) {
       EccTracker& tracker = *trackers_[node];
       const bool armed = tracker.any([slot](const EccNodeState& state) { return state.arrays[slot].injection.applies(false); });
-      if (flips.any() || armed || tracker.commands_open()) {
+      if (flips.any() || armed || tracker.settings_open()) {
         EccItem item;
         item.low = cycle;
         item.high = cycle;
@@ -505,8 +512,10 @@ void ModelBridge::prepare_ecc_run(const Packet& request) {
       const std::optional<bool> agreed = tracker.all([&](const EccNodeState& state) {
         return state.arrays[slot].injection == tracker.state().arrays[slot].injection;
       });
-      const bool open = tracker.commands_open();
-      if (opcode == TMB_OP_START && !(request.payload.size() == 2 && (request.payload[0] & TMB_START_ECC_VIEW))) continue;
+      const bool open = tracker.settings_open();
+      const bool ecc_view = opcode == TMB_OP_START ? request.payload.size() == 2 && (request.payload[0] & TMB_START_ECC_VIEW)
+                                                   : model_node.arrays[slot]->run.ecc_view;
+      if (!ecc_view) continue;
       if (!agreed || !*agreed || open) {
         harness.check(false, std::string(opcode_name(opcode)) + " of array " + std::to_string(node * build_.slots + slot) +
                                  " was sent while the node's injection setting is not known (an ECC command is "
@@ -525,6 +534,7 @@ void ModelBridge::place_ecc_run(int node, uint64_t queued) {
     item.high = kOpenEnd;
     item.cycle = queued;
     item.run = node * build_.slots + run_item.event.slot;
+    item.position = run_item.position;
     item.slot = run_item.event.slot;
     if (run_item.take) {
       item.take = true;
