@@ -7,6 +7,7 @@ module tmb_node
 ) (
     input logic clk,
     input logic rst,
+    input logic events_enable, // boot is done, so syndrome events count
 
     // RING
     tmb_ring_if.rx cmd_in,
@@ -33,11 +34,15 @@ module tmb_node
     input  logic [SLOTS-1:0][     ROW_BITS-1:0] func_write_addr,
     input  logic [SLOTS-1:0][MAX_DATA_BITS-1:0] func_write_data,
     output logic [SLOTS-1:0]                    test_active,
+    output logic [SLOTS-1:0]                    func_read_corrected,
+    output logic [SLOTS-1:0]                    func_read_uncorrectable,
 
     // ARRAY STATUS
     output logic [SLOTS-1:0] array_running,
     output logic [SLOTS-1:0] array_done,
     output logic [SLOTS-1:0] array_failed,
+    output logic             ecc_alarm,
+    output logic             ecc_uncorrectable,
 
     // SCAN
     output logic                       scan_clk,
@@ -55,6 +60,8 @@ module tmb_node
   tmb_cmp_if cmp[SLOTS] ();
   tmb_fail_fb_if fail_fb[SLOTS] ();
   tmb_fail_ctrl_if fail_ctrl ();
+  tmb_ecc_if ecc[SLOTS] ();
+  tmb_ecc_ctrl_if ecc_ctrl ();
   logic [SLOTS-1:0] last_issue;
 
   tmb_ra_pkg::ra_summary_t [SLOTS-1:0] ra_summary;
@@ -133,6 +140,7 @@ module tmb_node
       .power_request     (power_request),
       .seq_ctrl          (seq_ctrl),
       .last_issue        (last_issue),
+      .ecc               (ecc_ctrl),
       .wrap_ctrl         (wrap_ctrl),
       .fail_ctrl         (fail_ctrl),
       .ra_run            (ra_run),
@@ -153,6 +161,25 @@ module tmb_node
       .feedback(fail_fb),
       .ctrl    (fail_ctrl)
   );
+
+  // SYNDROME LOG
+  tmb_ecc_log ecc_log (
+      .clk          (clk),
+      .rst          (rst),
+      .events_enable(events_enable),
+      .ecc          (ecc),
+      .ctrl         (ecc_ctrl)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ecc_alarm <= 1'b0;
+      ecc_uncorrectable <= 1'b0;
+    end else begin
+      ecc_alarm <= ecc_ctrl.alarm;
+      ecc_uncorrectable <= ecc_ctrl.uncorrectable_seen;
+    end
+  end
 
   // REDUNDANCY ANALYSIS
   for (genvar s = 0; s < SLOTS; s++) begin : g_ra
@@ -233,25 +260,29 @@ module tmb_node
         .DEPTH    (SLOT_DEPTH[s]),
         .ADDR_BITS(SLOT_ADDR_BITS[s]),
         .WIDTH    (SLOT_WIDTH[s]),
-        .LATENCY  (SLOT_LATENCY[s])
+        .LATENCY  (SLOT_LATENCY[s]),
+        .ECC      (SLOT_ECC[s])
     ) wrapper (
-        .clk            (clk),
-        .rst            (rst),
-        .test           (test[s]),
-        .cmp            (cmp[s]),
-        .ctrl           (wrap_ctrl[s]),
-        .chain_shift    (chain_shift),
-        .chain_update   (chain_update),
-        .chain_capture  (chain_capture),
-        .chain_in       (chain_link[s]),
-        .chain_out      (chain_link[s+1]),
-        .func_read      (func_read[s]),
-        .func_read_addr (func_read_addr[s]),
-        .func_read_data (func_read_data[s]),
-        .func_write     (func_write[s]),
-        .func_write_addr(func_write_addr[s]),
-        .func_write_data(func_write_data[s]),
-        .test_active    (test_active[s])
+        .clk                    (clk),
+        .rst                    (rst),
+        .test                   (test[s]),
+        .cmp                    (cmp[s]),
+        .ctrl                   (wrap_ctrl[s]),
+        .ecc                    (ecc[s]),
+        .chain_shift            (chain_shift),
+        .chain_update           (chain_update),
+        .chain_capture          (chain_capture),
+        .chain_in               (chain_link[s]),
+        .chain_out              (chain_link[s+1]),
+        .func_read              (func_read[s]),
+        .func_read_addr         (func_read_addr[s]),
+        .func_read_data         (func_read_data[s]),
+        .func_write             (func_write[s]),
+        .func_write_addr        (func_write_addr[s]),
+        .func_write_data        (func_write_data[s]),
+        .test_active            (test_active[s]),
+        .func_read_corrected    (func_read_corrected[s]),
+        .func_read_uncorrectable(func_read_uncorrectable[s])
     );
 
     always_ff @(posedge clk) begin
