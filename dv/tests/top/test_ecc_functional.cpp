@@ -458,8 +458,10 @@ TMB_TEST(ecc_inject, 40000000) {
     write_once(bridge, array, after, later);
     harness.step(4);
     const std::vector<int> flips = bit_list(stored_flips(harness, node, taken, data, width), width);
-    harness.check(flips == item.columns, std::string("next write, ") + item.name + ": the write inverted " +
-                                             std::to_string(flips.size()) + " columns");
+    std::vector<int> want = item.columns;
+    std::sort(want.begin(), want.end());
+    harness.check(flips == want, std::string("next write, ") + item.name + ": the write inverted " +
+                                     std::to_string(flips.size()) + " columns");
     harness.check(!stored_flips(harness, node, after, later, width).any(),
                   std::string("next write, ") + item.name + ": the second write was injected too");
     check_setting(setting & ~(TMB_INJECT_MODE_MASK << TMB_INJECT_MODE_SHIFT), std::string("next write, ") + item.name + ", taken");
