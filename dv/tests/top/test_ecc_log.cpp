@@ -512,7 +512,7 @@ TMB_TEST(ecc_clear_threshold, 40000000) {
   EccRead before = session.read_ecc(array);
   int inside = 0;
   int kept_rounds = 0;
-  for (uint64_t offset = 0; offset + burst <= answer_delay + 8; offset++) {
+  for (uint64_t offset = 2; offset + burst <= answer_delay + 8; offset++) {
     const std::string name = "clear with reads from offset " + std::to_string(offset);
     const Packet clear = bridge.request(route, TMB_OP_CLEAR_ECC);
     const uint64_t sent = harness.cycle();

@@ -295,8 +295,8 @@ TMB_TEST(ecc_core_reset, 60000000) {
     bridge.core_reset_release();
     const Packet first = bridge.request(route, TMB_OP_READ_ECC, {0});
     bridge.send(first);
-    harness.port_in().gap = 0.25;
     const Packet answer = bridge.wait(first, 400000);
+    harness.port_in().gap = 0.25;
     harness.require(answer.status() == TMB_ST_OK, name + ": READ_ECC after boot answered " + answer.describe());
     harness.require(traffic->booted && !traffic->on, name + ": boot not seen");
     traffic->first_boot_read = false;
@@ -476,7 +476,7 @@ TMB_TEST(ecc_refusals, 40000000) {
                   inject_word(1, true, static_cast<int>(width - 1), true, TMB_INJECT_ALWAYS, true, false));
   std::vector<EccRead> baseline;
   for (int index = 0; index < session.nodes(); index++) baseline.push_back(session.read_ecc(index * 4 + slot));
-  harness.require(baseline[node].count >= 2 && baseline[node].uncorrectable > 0 && baseline[node].first_uncorrectable,
+  harness.require(baseline[node].count >= 3 && baseline[node].uncorrectable > 0 && baseline[node].first_uncorrectable,
                   "the state before the refusals is " + read_text(baseline[node]));
 
   auto unchanged = [&](const std::string& name) {
