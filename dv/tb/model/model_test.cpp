@@ -262,7 +262,7 @@ static void ecc_state_cases() {
             TMB_INJECT_VALID0 | 5u | TMB_INJECT_VALID1 | (70u << 16) | (TMB_INJECT_ALWAYS << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_TEST);
   check(state.write(2, true).popcount() == 2 && state.write(2, true).popcount() == 2, "every-write setting stays");
   state.clear(1u << 2);
-  check(state.arrays[2].injection.mode == TMB_INJECT_OFF, "CLEAR_ECC turns injection off");
+  check(state.arrays[2].injection.word() == 0, "CLEAR_ECC zeroes the injection setting, positions included");
 }
 
 // ECC COMMANDS AND THE ECC VIEW
@@ -449,6 +449,28 @@ static void ecc_tracker_cases() {
       check(refused, variant == 1 ? "tracker: a next-write injection taken twice is refused"
                                   : "tracker: a write after the answer that missed the injection is refused");
     }
+  }
+
+  // READ_STATUS polls during a long run filter the placements without multiplying them
+  {
+    EccTracker tracker(0, 1u << 2);
+    for (int i = 0; i < 5000; i++) {
+      EccItem item = tracked_event(1000, kOpenEnd, i % 1024);
+      item.run = 2;
+      tracker.add_event(item);
+    }
+    bool quiet = true;
+    for (int poll = 0; poll < 10; poll++) {
+      const uint64_t id = tracker.add_command(Packet::request(tmb_route_unicast(0, 0), TMB_OP_READ_STATUS, 0, {}), 2000 + 400 * poll);
+      std::vector<uint32_t> words(21, 0);
+      tracker.answer(id, Packet::response(0, TMB_OP_READ_STATUS, 0, TMB_ST_OK, words), 2100 + 400 * poll);
+      quiet = quiet && tracker.hypotheses() == 1 && tracker.take_errors().empty();
+    }
+    const uint64_t id = tracker.add_command(Packet::request(tmb_route_unicast(0, 0), TMB_OP_READ_STATUS, 0, {}), 7000);
+    std::vector<uint32_t> words(21, 0);
+    words[0] = TMB_NODE_ECC_ALARM;
+    tracker.answer(id, Packet::response(0, TMB_OP_READ_STATUS, 0, TMB_ST_OK, words), 7100);
+    check(quiet && !tracker.take_errors().empty(), "tracker: READ_STATUS polls keep one placement, and a false alarm bit is refused");
   }
 
   // CLEAR_ECC placed among events; the READ_ECC behind it decides where
