@@ -174,14 +174,15 @@ TMB_TEST(ecc_read_resend, 80000000) {
     }
   };
 
-  const int rounds = 20;
+  // Every kind once, then kept answers in half of the rounds
+  const int rounds = 18;
   int kept = 0;
   int dropped = 0;
   int cut_in_flight = 0;
   int cut_partial = 0;
   int duplicates = 0;
   for (int round = 0; round < rounds; round++) {
-    const int kind = round < 5 ? round : static_cast<int>(harness.random_range(0, 4));
+    const int kind = round < 5 ? round : harness.chance(0.5) ? 0 : static_cast<int>(harness.random_range(1, 4));
     const std::string name = "round " + std::to_string(round);
     harness.step(harness.random_range(100, 3000));
     const Packet read = bridge.request(to_node(node, 1u << slot), TMB_OP_READ_ECC, {read_word()}, kTapPort);
@@ -233,9 +234,11 @@ TMB_TEST(ecc_read_resend, 80000000) {
     }
   }
 
-  // The rest of the log once the reads stop
+  // The rest of the log once the reads stop. A held event enters the log after the read whose
+  // acknowledge made room, so the log is empty only when two reads in a row find it so.
   reads.stop();
   EccRead last;
+  bool empty_before = false;
   for (int count = 0;; count++) {
     harness.require(count < 40, "the log never emptied");
     const Packet answer = bridge.command(to_node(node, 1u << slot), TMB_OP_READ_ECC,
@@ -243,7 +246,9 @@ TMB_TEST(ecc_read_resend, 80000000) {
     harness.require(answer.status() == TMB_ST_OK, "READ_ECC answered " + answer.describe());
     last = parse_read_ecc(answer);
     keep(last, "final read " + std::to_string(count));
-    if (last.count == 0 && last.left == 0) break;
+    const bool empty = last.count == 0 && last.left == 0;
+    if (empty && empty_before) break;
+    empty_before = empty;
   }
 
   // Every logged event exactly once and in order, and every read counted

@@ -617,15 +617,16 @@ TMB_TEST(ecc_status_bits, 40000000) {
     for (int node = 0; node < session.nodes(); node++) {
       const std::string where = name + ", node " + std::to_string(node);
       harness.require(bridge.ecc_settled(node), where + ": the model's ECC state is open");
-      const EccNodeState& state = bridge.ecc_state(node);
-      harness.check(state.alarm() == alarm[node] && state.any_uncorrectable() == uncorrectable[node],
+      const bool model_alarm = bridge.ecc_state(node).alarm();
+      const bool model_uncorrectable = bridge.ecc_state(node).any_uncorrectable();
+      harness.check(model_alarm == alarm[node] && model_uncorrectable == uncorrectable[node],
                     where + ": the model's alarm and uncorrectable summary differ from the counts set up");
       const std::vector<uint32_t> status = session.status(node);
-      harness.check(((status[0] & TMB_NODE_ECC_ALARM) != 0) == state.alarm() &&
-                        ((status[0] & TMB_NODE_ECC_UNCORRECTABLE) != 0) == state.any_uncorrectable(),
+      harness.check(((status[0] & TMB_NODE_ECC_ALARM) != 0) == model_alarm &&
+                        ((status[0] & TMB_NODE_ECC_UNCORRECTABLE) != 0) == model_uncorrectable,
                     where + ": READ_STATUS node word " + hex_word(status[0]));
-      any_alarm = any_alarm || state.alarm();
-      any_uncorrectable = any_uncorrectable || state.any_uncorrectable();
+      any_alarm = any_alarm || model_alarm;
+      any_uncorrectable = any_uncorrectable || model_uncorrectable;
     }
     const uint32_t tap = session.tap_status();
     const uint32_t want = (any_alarm ? TMB_STATUS_ECC_ALARM : 0u) | (any_uncorrectable ? TMB_STATUS_ECC_UNCORRECTABLE : 0u);
