@@ -1891,8 +1891,8 @@ is not raw.
 An ECC-view fail record carries the data syndrome (corrected data XOR expected) in words 2 to 5,
 data bit b in bit b mod 32 of word 2 + b div 32, and zero above D. Word 6 holds the syndrome of code
 word 0 in bits 7:0 and of code word 1 in bits 15:8, and word 0 the result of code word 0 in bits 13:12
-and of code word 1 in bits 15:14. Those fields are zero in records of the other views, and code word 1's
-are zero on a 72-bit array. The failing reads, rows and columns of READ_STATUS count ECC-view fails, and
+and of code word 1 in bits 15:14. Word 0 bits 15:12 are zero in records of the other views, where word 6
+keeps its meaning of syndrome bits 128 and up. Code word 1's fields are zero on a 72-bit array. The failing reads, rows and columns of READ_STATUS count ECC-view fails, and
 the failing columns count the data syndrome bits. A data breakpoint compares the corrected data.
 
 Syndrome events
