@@ -5,13 +5,16 @@ COVERAGE_DATA_large += $(COVERAGE_BUILD)/slice/sim/slice.dat
 COVERAGE_DATA_small += $(COVERAGE_BUILD)/slice/sim/slice.dat
 
 # One simulation runs every array shape of the builds plus the corners of the parameter range, each
-# slice on its own fixed seed, with the bound checkers on.
+# slice on its own fixed seed, with the bound checkers on. Shapes of a build slot also run that
+# slot's fail slot on their compare results.
 SLICE_OUT := $(TEST_BUILD)/slice
+SLICE_FAIL := rtl/fail/tmb_fail_fifo.sv rtl/fail/tmb_fail_slot.sv rtl/sva/tmb_fail_capture_checker.sv \
+	rtl/sva/tmb_fail_capture_cover.sv
 SLICE_FILES := -f rtl/pkg_large.f -f rtl/if/if.f -f rtl/array/array.f -f rtl/sva/array_sva.f \
-	-f dv/tb/slice/slice.f
+	$(SLICE_FAIL) -f dv/tb/slice/slice.f
 SLICE_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*/*.sv rtl/if/*.sv rtl/array/*.sv rtl/array/array.f \
 	rtl/sva/tmb_march_seq_checker.sv rtl/sva/tmb_mem_wrap_checker.sv rtl/sva/tmb_march_seq_cover.sv \
-	rtl/sva/tmb_mem_wrap_cover.sv rtl/sva/array_sva.f dv/tb/slice/*) $(COVERAGE_DEPS)
+	rtl/sva/tmb_mem_wrap_cover.sv rtl/sva/tmb_ecc_read_checker.sv rtl/sva/array_sva.f dv/tb/slice/*) $(SLICE_FAIL) $(COVERAGE_DEPS)
 
 # Runs the bench binary $(1) with the extra arguments $(2) and prints the closing count.
 define slice_run

@@ -2,13 +2,15 @@ module slice_harness
   import tmb_pkg::*;
   import slice_pkg::*;
 #(
-    parameter bit              TWO_PORT    = 1'b0,
-    parameter int              DEPTH       = 64,
-    parameter int              ADDR_BITS   = 6,
-    parameter int              WIDTH       = 16,
-    parameter int              LATENCY     = 1,
-    parameter int              RANDOM_RUNS = 4,
-    parameter longint unsigned SEED        = 1
+    parameter bit TWO_PORT = 1'b0,
+    parameter int DEPTH = 64,
+    parameter int ADDR_BITS = 6,
+    parameter int WIDTH = 16,
+    parameter int LATENCY = 1,
+    parameter bit ECC = 1'b0,
+    parameter int FAIL_SLOT = -1,  // build slot of the same shape, for the fail slot
+    parameter int RANDOM_RUNS = 4,
+    parameter longint unsigned SEED = 1
 ) (
     input  logic clk,
     output int   passed,
@@ -17,6 +19,10 @@ module slice_harness
 );
 
   localparam int PHYS_BITS = WIDTH + 2;
+  localparam int CODE_WORDS = ECC ? WIDTH / ECC_CODE_BITS : 0;
+  localparam int DATA_BITS = ECC ? CODE_WORDS * ECC_DATA_BITS : WIDTH;
+  // Functional read data leaves a register one clock after the RAM on an ECC array
+  localparam int READ_DELAY = LATENCY + (ECC ? 1 : 0);
   localparam int BIG = DEPTH >= 1024;
   localparam int MARCH_C_OPS = 10 * DEPTH;
 
@@ -36,6 +42,8 @@ module slice_harness
   logic                     func_read;
   logic [     ROW_BITS-1:0] func_read_addr;
   logic [MAX_DATA_BITS-1:0] func_read_data;
+  logic                     func_read_corrected;
+  logic                     func_read_uncorrectable;
   logic                     func_write;
   logic [     ROW_BITS-1:0] func_write_addr;
   logic [MAX_DATA_BITS-1:0] func_write_data;
@@ -46,6 +54,7 @@ module slice_harness
   tmb_cmp_if cmp ();
   tmb_fail_fb_if fail_fb ();
   tmb_wrap_ctrl_if wrap_ctrl ();
+  tmb_ecc_if ecc_port ();
 
   tmb_march_seq #(
       .TWO_PORT(TWO_PORT),
@@ -66,13 +75,15 @@ module slice_harness
       .DEPTH(DEPTH),
       .ADDR_BITS(ADDR_BITS),
       .WIDTH(WIDTH),
-      .LATENCY(LATENCY)
+      .LATENCY(LATENCY),
+      .ECC(ECC)
   ) wrap (
       .clk(clk),
       .rst(rst),
       .test(test),
       .cmp(cmp),
       .ctrl(wrap_ctrl),
+      .ecc(ecc_port),
       .chain_shift(chain_shift),
       .chain_update(chain_update),
       .chain_capture(chain_capture),
@@ -81,6 +92,8 @@ module slice_harness
       .func_read(func_read),
       .func_read_addr(func_read_addr),
       .func_read_data(func_read_data),
+      .func_read_corrected(func_read_corrected),
+      .func_read_uncorrectable(func_read_uncorrectable),
       .func_write(func_write),
       .func_write_addr(func_write_addr),
       .func_write_data(func_write_data),
@@ -101,6 +114,8 @@ module slice_harness
   march_element_t algorithm[$];
   int stride;
   bit knob_raw;
+  bit knob_ecc;  // ECC view
+  ecc_inject_t knob_inject;  // injection setting at the start of the run
   bit knob_diagnosis;
   bit knob_stop_on_fail;
   background_e knob_background;
@@ -126,6 +141,95 @@ module slice_harness
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // INJECTION SETTING
+  // The bench holds the setting as the node's log would. A next-write setting reads as off from
+  // the clock after a write takes it, until the bench writes a new setting.
+  ecc_inject_t inject_setting;  // written by the tests
+  int          inject_epoch = 0;  // advanced with every new setting
+  int          inject_used_epoch = -1;
+  ecc_inject_t inject_now;  // the setting in force
+  int          inject_taken_total = 0;
+
+  function automatic ecc_inject_t inject_effective(ecc_inject_t setting, bit used, bit reset);
+    ecc_inject_t value;
+    value = setting;
+    if (reset || (setting.mode == INJECT_ONCE && used)) value.mode = INJECT_OFF;
+    return value;
+  endfunction
+
+  // The tests read the setting through the function, because this net settles only after the
+  // statement that changed it
+  assign inject_now = inject_effective(inject_setting, inject_used_epoch == inject_epoch, rst);
+  assign ecc_port.inject = inject_now;
+
+  always @(posedge clk) begin
+    if (!rst && ecc_port.inject_taken) begin
+      inject_taken_total <= inject_taken_total + 1;
+      inject_used_epoch  <= inject_epoch;
+    end
+  end
+
+  function automatic void set_inject(ecc_inject_t value);
+    inject_setting = value;
+    inject_epoch++;
+  endfunction
+
+  // SYNDROME EVENT MONITOR
+  // Events arrive in read order, each by the third clock after its read's data has appeared.
+  ecc_event_t event_expected[$];
+  longint     event_due     [$];
+
+  function automatic string event_text(ecc_event_t value);
+    return $sformatf(
+        "row %0d %0s spare %0d code %0d/%02h %0d/%02h",
+        value.row,
+        value.source == ECC_SOURCE_TEST ? "test" : "functional",
+        value.spare,
+        value.code[0].result,
+        value.code[0].syndrome,
+        value.code[1].result,
+        value.code[1].syndrome
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && ecc_port.event_valid) begin
+      if (event_expected.size() == 0) begin
+        error($sformatf("unexpected event: %0s", event_text(ecc_port.event_data)));
+      end else begin
+        if (ecc_port.event_data != event_expected[0]) begin
+          error($sformatf(
+                "event: got %0s, expected %0s",
+                event_text(
+                    ecc_port.event_data
+                ),
+                event_text(
+                    event_expected[0]
+                )
+                ));
+        end
+        if (cycle > event_due[0]) error($sformatf("event %0d clocks late", cycle - event_due[0]));
+        void'(event_expected.pop_front());
+        void'(event_due.pop_front());
+      end
+    end
+  end
+
+  function automatic void expect_event(ecc_event_t value, longint due);
+    event_expected.push_back(value);
+    event_due.push_back(due);
+  endfunction
+
+  task automatic check_events_done();
+    idle_cycles(READ_DELAY + 4);
+    if (event_expected.size() != 0) begin
+      error($sformatf(
+            "%0d events missing, first %0s", event_expected.size(), event_text(event_expected[0])));
+      event_expected.delete();
+      event_due.delete();
+    end
+  endtask
 
   // POWER GRANT MODEL
   bit     grant_given;
@@ -306,7 +410,10 @@ module slice_harness
 
   function automatic string result_text(result_t result);
     return $sformatf(
-        "e%0d o%0d row %0d hit %0d last %0d fail %0d/%0d syndrome %h/%h data %h",
+        {
+          "e%0d o%0d row %0d hit %0d last %0d fail %0d/%0d syndrome %h/%h data %h",
+          " ecc %0d %0d/%02h %0d/%02h"
+        },
         result.element,
         result.op,
         result.row,
@@ -316,7 +423,12 @@ module slice_harness
         result.spare_fail,
         result.main_syndrome,
         result.spare_syndrome,
-        result.read_data
+        result.read_data,
+        result.ecc_view,
+        result.ecc_code[0].result,
+        result.ecc_code[0].syndrome,
+        result.ecc_code[1].result,
+        result.ecc_code[1].syndrome
     );
   endfunction
 
@@ -336,7 +448,9 @@ module slice_harness
           spare_valid: cmp.spare_valid,
           spare_fail: cmp.spare_fail,
           spare_syndrome: cmp.spare_syndrome,
-          read_data: cmp.read_data
+          read_data: cmp.read_data,
+          ecc_view: cmp.ecc_view,
+          ecc_code: cmp.ecc_code
       };
       if (result_index >= reference.results.size()) begin
         error("compare result after the last read");
@@ -364,6 +478,197 @@ module slice_harness
       result_index++;
     end
   end
+
+  // FAIL SLOT
+  // On a shape of a build slot, that slot's fail slot takes every compare result in production
+  // mode. Its records are read back through the record port as READ_FAIL reads them, up to two per
+  // clock, so it never fills, and compared with records formed from the reference's results.
+  typedef word_t record_words_t[RECORD_WORDS];
+
+  tmb_fail_fb_if slot_feedback ();
+  logic                                  slot_clear;
+  logic                                  slot_pop;
+  logic          [RECORD_COUNT_BITS-1:0] slot_pop_count;
+  logic          [RECORD_INDEX_BITS-1:0] slot_read_record;
+  logic          [ RECORD_WORD_BITS-1:0] slot_read_word;
+  word_t                                 slot_read_data;
+  logic          [RECORD_COUNT_BITS-1:0] slot_occupancy;
+  logic          [FAIL_COUNTER_BITS-1:0] slot_fail_reads;
+  logic          [FAIL_COUNTER_BITS-1:0] slot_fail_rows;
+  logic          [FAIL_COUNTER_BITS-1:0] slot_fail_cols;
+  logic          [FAIL_COUNTER_BITS-1:0] slot_dropped;
+  record_words_t                         record_expected     [$];
+  bit                                    record_check;
+  int                                    expected_fail_reads;
+  int                                    expected_fail_rows;
+  int                                    expected_fail_cols;
+
+  assign slot_feedback.reserve = '0;
+  assign slot_clear = ctrl.start || ctrl.clear;
+
+  if (FAIL_SLOT >= 0) begin : g_fail_slot
+    if (tmb_build_pkg::SLOT_WIDTH[FAIL_SLOT] != WIDTH || tmb_build_pkg::SLOT_ECC[FAIL_SLOT] != ECC)
+    begin : g_bad_slot
+      $error("slice_harness: FAIL_SLOT names a slot of another shape");
+    end
+
+    tmb_fail_slot #(
+        .SLOT   (FAIL_SLOT),
+        .NODE_ID(0)
+    ) slot (
+        .clk          (clk),
+        .rst          (rst),
+        .cmp          (cmp),
+        .feedback     (slot_feedback),
+        .diagnosis    (1'b0),
+        .stop_on_fail (1'b0),
+        .clear        (slot_clear),
+        .bp_select    ('0),
+        .bp_data_value('0),
+        .bp_data_mask ('0),
+        .pop          (slot_pop),
+        .pop_count    (slot_pop_count),
+        .read_record  (slot_read_record),
+        .read_word    (slot_read_word),
+        .read_data    (slot_read_data),
+        .occupancy    (slot_occupancy),
+        .fail_reads   (slot_fail_reads),
+        .fail_rows    (slot_fail_rows),
+        .fail_cols    (slot_fail_cols),
+        .dropped      (slot_dropped)
+    );
+  end else begin : g_no_fail_slot
+    assign slot_read_data  = '0;
+    assign slot_occupancy  = '0;
+    assign slot_fail_reads = '0;
+    assign slot_fail_rows  = '0;
+    assign slot_fail_cols  = '0;
+    assign slot_dropped    = '0;
+  end
+
+  // Record words by the specification's layout
+  function automatic record_words_t record_of(result_t result, bit spare_record);
+    record_words_t words;
+    phys_word_t syndrome;
+    int row;
+    bit register_file;
+    int elements_per_lane;
+    int lanes;
+    elements_per_lane = tmb_build_pkg::RF_ELEMENTS_PER_LANE;
+    lanes = tmb_build_pkg::RF_LANES;
+    register_file = !spare_record && tmb_build_pkg::SLOT_RF[FAIL_SLOT<0?0 : FAIL_SLOT];
+    row = spare_record ? result.row % 2 : result.row;
+    syndrome = spare_record ? result.spare_syndrome : result.main_syndrome;
+    foreach (words[w]) words[w] = '0;
+    words[0][31:30] = 2'(FAIL_SLOT);
+    words[0][29:26] = 4'(result.element);
+    words[0][25:23] = 3'(result.op);
+    words[0][22] = spare_record || result.spare_hit;
+    words[0][21] = register_file;
+    if (result.ecc_view) begin
+      words[0][13:12] = result.ecc_code[0].result;
+      words[0][15:14] = result.ecc_code[1].result;
+    end
+    words[0][11:0] = 12'(row);
+    if (register_file) begin
+      // Element e of register v sits in lane e mod K, row (v div 2) x E_L + (e div K)
+      words[1][15:8] = 8'((row / elements_per_lane) * 2 +
+                          tmb_build_pkg::SLOT_RF_BANK[FAIL_SLOT < 0 ? 0 : FAIL_SLOT]);
+      words[1][7:0] = 8'((row % elements_per_lane) * lanes);
+    end
+    for (int w = 0; w < SYNDROME_WORDS; w++) words[2+w] = syndrome[w*WORD_BITS+:WORD_BITS];
+    // The code word syndromes of an ECC-view record. Other views keep syndrome bits 128 and up in
+    // word 6, and an ECC-view syndrome ends below data bit 128.
+    if (result.ecc_view) begin
+      words[6][7:0]  = result.ecc_code[0].syndrome;
+      words[6][15:8] = result.ecc_code[1].syndrome;
+    end
+    return words;
+  endfunction
+
+  // Records and counters of the reference's uncut stream
+  function automatic void expect_records();
+    phys_word_t column_map;
+    bit seen[string];
+    record_expected.delete();
+    record_check = FAIL_SLOT >= 0;
+    expected_fail_reads = 0;
+    column_map = '0;
+    foreach (reference.results[i]) begin
+      if (reference.results[i].main_fail) begin
+        record_expected.push_back(record_of(reference.results[i], 1'b0));
+        column_map = column_map | reference.results[i].main_syndrome;
+        seen[$sformatf("m%0d_%0d", reference.results[i].element, reference.results[i].row)] = 1'b1;
+      end
+      if (reference.results[i].spare_valid && reference.results[i].spare_fail) begin
+        record_expected.push_back(record_of(reference.results[i], 1'b1));
+        column_map = column_map | reference.results[i].spare_syndrome;
+        seen[$sformatf("s%0d_%0d", reference.results[i].element, reference.results[i].row)] = 1'b1;
+      end
+      if (reference.results[i].main_fail ||
+          (reference.results[i].spare_valid && reference.results[i].spare_fail)) begin
+        expected_fail_reads++;
+      end
+    end
+    // The counters saturate at 16 bits
+    if (expected_fail_reads > 65535) expected_fail_reads = 65535;
+    expected_fail_rows = (seen.num() > 65535) ? 65535 : seen.num();
+    expected_fail_cols = $countones(column_map);
+  endfunction
+
+  always @(negedge clk) begin
+    int count;
+    record_words_t words;
+    slot_pop = 1'b0;
+    slot_pop_count = '0;
+    if (FAIL_SLOT >= 0 && !rst && !slot_clear) begin
+      count = (int'(slot_occupancy) > 2) ? 2 : int'(slot_occupancy);
+      for (int r = 0; r < count; r++) begin
+        for (int w = 0; w < RECORD_WORDS; w++) begin
+          slot_read_record = RECORD_INDEX_BITS'(r);
+          slot_read_word   = RECORD_WORD_BITS'(w);
+          #0.01;
+          words[w] = slot_read_data;
+        end
+        if (record_check) begin
+          if (record_expected.size() == 0) begin
+            error($sformatf("fail record not expected: %p", words));
+          end else begin
+            if (words != record_expected[0]) begin
+              error($sformatf("fail record: got %p, expected %p", words, record_expected[0]));
+            end
+            void'(record_expected.pop_front());
+          end
+        end
+      end
+      slot_pop = count != 0;
+      slot_pop_count = RECORD_COUNT_BITS'(count);
+    end
+  end
+
+  task automatic check_records();
+    if (!record_check) return;
+    idle_cycles(4);
+    if (record_expected.size() != 0) begin
+      error($sformatf("%0d fail records missing", record_expected.size()));
+    end
+    if (int'(slot_fail_reads) != expected_fail_reads ||
+        int'(slot_fail_rows) != expected_fail_rows || int'(slot_fail_cols) != expected_fail_cols ||
+        slot_dropped != '0) begin
+      error($sformatf(
+            "fail slot counts reads %0d rows %0d columns %0d dropped %0d, expected %0d %0d %0d 0",
+            slot_fail_reads,
+            slot_fail_rows,
+            slot_fail_cols,
+            slot_dropped,
+            expected_fail_reads,
+            expected_fail_rows,
+            expected_fail_cols
+            ));
+    end
+    record_check = 1'b0;
+    record_expected.delete();
+  endtask
 
   // STATE MONITOR AND STOP CAUSE TRACKER
   longint      start_cycle;
@@ -511,6 +816,7 @@ module slice_harness
   task automatic reset_design();
     rst = 1'b1;
     clear_bench_inputs();
+    set_inject('0);
     idle_cycles(3);
     rst = 1'b0;
     repair_now = '0;
@@ -555,6 +861,8 @@ module slice_harness
 
   function automatic void set_knobs_default();
     knob_raw = 1'b0;
+    knob_ecc = 1'b0;
+    knob_inject = '0;
     knob_diagnosis = 1'b0;
     knob_stop_on_fail = 1'b0;
     knob_background = BG_SOLID;
@@ -655,6 +963,8 @@ module slice_harness
     entry_t entry;
     bit any_fail;
     array_state_e state;
+    int issue_to_result;
+    int taken_base;
 
     // Microcode and settings
     ctrl.elements = '0;
@@ -663,6 +973,7 @@ module slice_harness
     ctrl.stride_log2 = STRIDE_BITS'(stride);
     ctrl.flags = '0;
     ctrl.flags.raw_view = knob_raw;
+    ctrl.flags.ecc_view = knob_ecc;
     ctrl.flags.diagnosis = knob_diagnosis;
     ctrl.flags.stop_on_fail = knob_stop_on_fail;
     ctrl.flags.background = knob_background;
@@ -671,7 +982,11 @@ module slice_harness
     // Reference stream
     reference.repair = repair_now;
     reference.build(algorithm, stride);
-    reference.run(knob_raw, knob_background, knob_word);
+    reference.test_inject = knob_inject;
+    reference.run(knob_raw, knob_ecc, knob_background, knob_word);
+    set_inject(knob_inject);
+    taken_base = inject_taken_total;
+    issue_to_result = ISSUE_TO_RESULT + (knob_ecc ? 1 : 0);
     any_fail = 1'b0;
     foreach (reference.results[i]) begin
       if (reference.results[i].main_fail || reference.results[i].spare_fail) any_fail = 1'b1;
@@ -691,8 +1006,10 @@ module slice_harness
     slowdown = knob_diagnosis ? 2 + knob_release_delay + knob_drain_period : 1;
     budget = reference.op_count * slowdown + pauses + 4000 + planned_stops * 400;
     deadline = cycle + 2 * longint'(budget);
+    foreach (reference.events[i]) expect_event(reference.events[i], deadline);
+    expect_records();
     stops_left = planned_stops;
-    next_stop = cycle + longint'(random.range(1, (reference.op_count / (planned_stops + 1)) + 8));
+    next_stop  = cycle + longint'(random.range(1, (reference.op_count / (planned_stops + 1)) + 8));
 
     pulse(ctrl.start);
     forever begin
@@ -765,6 +1082,16 @@ module slice_harness
 
     // Finished run
     idle_cycles(4);
+    check_events_done();
+    check_records();
+    if (inject_taken_total - taken_base != reference.injected_writes) begin
+      error($sformatf(
+            "%0d test writes took the injection, expected %0d",
+            inject_taken_total - taken_base,
+            reference.injected_writes
+            ));
+    end
+    set_inject('0);
     if (issued_ops != reference.op_count) begin
       error($sformatf("DONE after %0d of %0d operations", issued_ops, reference.op_count));
     end
@@ -795,22 +1122,22 @@ module slice_harness
               last_issue_cycle - first_issue_cycle + 1
               ));
       end
-      if (done_cycle - last_issue_cycle != longint'(ISSUE_TO_RESULT + RESULT_TO_DONE)) begin
+      if (done_cycle - last_issue_cycle != longint'(issue_to_result + RESULT_TO_DONE)) begin
         error($sformatf(
               "last issue to DONE %0d cycles, expected %0d",
               done_cycle - last_issue_cycle,
-              ISSUE_TO_RESULT + RESULT_TO_DONE
+              issue_to_result + RESULT_TO_DONE
               ));
       end
-      if (ctrl.run_cycles != 32'(reference.op_count + ISSUE_TO_RESULT + RESULT_TO_DONE - 1)) begin
+      if (ctrl.run_cycles != 32'(reference.op_count + issue_to_result + RESULT_TO_DONE - 1)) begin
         error($sformatf(
               "run_cycles %0d, expected %0d",
               ctrl.run_cycles,
-              reference.op_count + ISSUE_TO_RESULT + RESULT_TO_DONE - 1
+              reference.op_count + issue_to_result + RESULT_TO_DONE - 1
               ));
       end
       $display("BUDGET depth %0d width %0d latency %0d %0s view: %0s", DEPTH, WIDTH, LATENCY,
-               knob_raw ? "raw" : "repaired",
+               knob_raw ? "raw" : knob_ecc ? "ECC" : "repaired",
                $sformatf(
                    "start to request 0, grant to first issue %0d, last issue to DONE %0d, %0s",
                    first_issue_cycle - grant_cycle, done_cycle - last_issue_cycle,
@@ -848,7 +1175,8 @@ module slice_harness
   endtask
 
   function automatic string label();
-    return $sformatf("%0s-%0d-%0d-L%0d", TWO_PORT ? "1r1w" : "1p", DEPTH, WIDTH, LATENCY);
+    return $sformatf("%0s-%0d-%0d-L%0d%0s", TWO_PORT ? "1r1w" : "1p", DEPTH, WIDTH, LATENCY,
+                     ECC ? "-ecc" : "");
   endfunction
 
   // DIRECTED TESTS
@@ -878,52 +1206,114 @@ module slice_harness
     end_test();
   endtask
 
-  // Functional reads issued every cycle, each checked after the read latency, from the queues below
-  int         read_rows    [$];
-  data_word_t read_expected[$];
+  // FUNCTIONAL MODEL
+  // A read's expected data and flags come from the reference's stored bits, decoded on an ECC array
+  typedef struct {
+    int           row;
+    data_word_t   data;
+    bit           spare;
+    code_status_t code;
+  } read_expect_t;
+
+  function automatic read_expect_t read_model(int row);
+    read_expect_t value;
+    data_word_t stored;
+    bit from_spare;
+    stored = reference.logical_read(row, from_spare);
+    value.row = row;
+    value.spare = from_spare;
+    value.code = '0;
+    if (ECC) ecc_decode(phys_word_t'(stored), CODE_WORDS, value.data, value.code);
+    else value.data = stored;
+    return value;
+  endfunction
+
+  // A functional write as the array stores it, with the injection the bench holds in this clock
+  function automatic void write_model(int row, data_word_t data);
+    phys_word_t  stored;
+    ecc_inject_t setting;
+    if (ECC) begin
+      setting = inject_effective(inject_setting, inject_used_epoch == inject_epoch, rst);
+      stored  = ecc_encode(data & ((data_word_t'(1) << DATA_BITS) - 1), CODE_WORDS);
+      if (setting.mode != INJECT_OFF && setting.functional) begin
+        stored = stored ^ inject_mask(setting);
+      end
+      reference.logical_write(row, data_word_t'(stored));
+    end else begin
+      reference.logical_write(row, data & ((data_word_t'(1) << WIDTH) - 1));
+    end
+  endfunction
+
+  function automatic void check_read(read_expect_t value, string where);
+    bit corrected;
+    bit uncorrectable;
+    corrected = ECC && any_result(value.code, ECC_CORRECTED);
+    uncorrectable = ECC && any_result(value.code, ECC_UNCORRECTABLE);
+    if (func_read_data != value.data || func_read_corrected != corrected ||
+        func_read_uncorrectable != uncorrectable) begin
+      error($sformatf(
+            "%0s read of row %0d: got %h flags %0d%0d, expected %h flags %0d%0d",
+            where,
+            value.row,
+            func_read_data,
+            func_read_corrected,
+            func_read_uncorrectable,
+            value.data,
+            corrected,
+            uncorrectable
+            ));
+    end
+  endfunction
+
+  // The event of a functional read presented while cycle was `presented`
+  function automatic void expect_read_event(read_expect_t value, longint presented);
+    if (ECC && any_syndrome(value.code)) begin
+      expect_event(
+          '{
+              row: ROW_BITS'(value.row),
+              source: ECC_SOURCE_FUNCTIONAL,
+              spare: value.spare,
+              code: value.code
+          },
+          presented + READ_DELAY + 4);
+    end
+  endfunction
+
+  // Functional reads issued every cycle, each checked after the read latency, from the queue below
+  read_expect_t read_queue[$];
 
   task automatic functional_read_all();
-    data_word_t due[$];
-    int due_rows[$];
+    read_expect_t due[$];
     int count;
-    count = read_rows.size();
-    for (int i = 0; i < count + LATENCY - 1; i++) begin
+    count = read_queue.size();
+    for (int i = 0; i < count + READ_DELAY - 1; i++) begin
       if (i < count) begin
         func_read = 1'b1;
-        func_read_addr = ROW_BITS'(read_rows[i]);
-        due.push_back(read_expected[i]);
-        due_rows.push_back(read_rows[i]);
+        func_read_addr = ROW_BITS'(read_queue[i].row);
+        due.push_back(read_queue[i]);
+        expect_read_event(read_queue[i], cycle);
       end else begin
         func_read = 1'b0;
       end
       @(negedge clk);
-      if (i + 1 >= LATENCY) begin
-        if (func_read_data != due[0]) begin
-          error(
-              $sformatf(
-              "functional read of row %0d: got %h, expected %h", due_rows[0], func_read_data, due[0]
-              ));
-        end
+      if (i + 1 >= READ_DELAY) begin
+        check_read(due[0], "functional");
         void'(due.pop_front());
-        void'(due_rows.pop_front());
       end
     end
     func_read = 1'b0;
-    read_rows.delete();
-    read_expected.delete();
+    read_queue.delete();
+    check_events_done();
   endtask
 
   function automatic void expect_read(int row);
-    bit from_spare;
-    read_rows.push_back(row);
-    read_expected.push_back(reference.logical_read(row, from_spare));
+    read_queue.push_back(read_model(row));
   endfunction
 
   task automatic test_functional();
     data_word_t data;
-    data_word_t old_data;
-    data_word_t held;
-    bit from_spare;
+    read_expect_t old_data;
+    read_expect_t held;
     int row;
     int other;
     begin_test("functional_repair");
@@ -937,7 +1327,7 @@ module slice_harness
       func_write = 1'b1;
       func_write_addr = ROW_BITS'(r) | (ADDR_BITS < ROW_BITS ? ROW_BITS'(1) << ADDR_BITS : '0);
       func_write_data = data;
-      reference.logical_write(r, data & ((data_word_t'(1) << WIDTH) - 1));
+      write_model(r, data);
       @(negedge clk);
     end
     func_write = 1'b0;
@@ -947,8 +1337,8 @@ module slice_harness
     // Read and write meeting in one cycle
     row = random.range(0, DEPTH - 1);
     other = (row + 1) % DEPTH;
-    old_data = reference.logical_read(row, from_spare);
-    held = reference.logical_read(other, from_spare);
+    old_data = read_model(row);
+    held = read_model(other);
     expect_read(other);
     functional_read_all();
     idle_cycles(2);
@@ -961,17 +1351,17 @@ module slice_harness
     @(negedge clk);
     func_read  = 1'b0;
     func_write = 1'b0;
-    reference.logical_write(row, data);
-    idle_cycles(LATENCY);
+    write_model(row, data);
+    if (TWO_PORT) expect_read_event(old_data, cycle - 1);
+    idle_cycles(READ_DELAY);
     if (TWO_PORT) begin
       // The read of the row being written returns the old data
-      if (func_read_data != old_data) begin
-        error($sformatf("read during write: got %h, expected old %h", func_read_data, old_data));
-      end
+      check_read(old_data, "read-during-write");
     end else begin
       // A single port takes the write and drops the read, so the last read data stays
-      if (func_read_data != held) error("single-port read was not dropped for the write");
+      check_read(held, "dropped single-port");
     end
+    check_events_done();
     expect_read(row);
     functional_read_all();
     end_test();
@@ -980,6 +1370,7 @@ module slice_harness
   task automatic test_isolation();
     data_word_t data;
     int rows[8];
+    int taken_base;
     begin_test("functional_isolation");
     set_repair('0);
     reference.repair = '0;
@@ -989,12 +1380,13 @@ module slice_harness
       func_write = 1'b1;
       func_write_addr = ROW_BITS'(rows[i]);
       func_write_data = data;
-      reference.logical_write(rows[i], data);
+      write_model(rows[i], data);
       @(negedge clk);
     end
     func_write = 1'b0;
 
-    // A pause-only algorithm holds the array while the tile keeps writing and reading
+    // A pause-only algorithm holds the array while the tile keeps writing and reading. On an ECC
+    // array every functional write would take the injection, and none of them may.
     algorithm.delete();
     algorithm.push_back(pause_element(300));
     ctrl.elements = '0;
@@ -1002,6 +1394,9 @@ module slice_harness
     ctrl.element_count = 5'd1;
     ctrl.flags = '0;
     pulse(ctrl.start);
+    set_inject('{mode: INJECT_ALWAYS, functional: 1'b1, valid0: 1'b1, column0: 8'd1, default: '0
+               });
+    taken_base = inject_taken_total;
     idle_cycles(2);
     for (int i = 0; i < 100; i++) begin
       func_write = 1'b1;
@@ -1011,13 +1406,17 @@ module slice_harness
       func_read_addr = ROW_BITS'(rows[(i+3)%8]);
       @(negedge clk);
       if (!test_active) error("test_active low during the test");
-      if (func_read_data != '0) error("functional read data while the test is active");
+      if (func_read_data != '0 || func_read_corrected || func_read_uncorrectable) begin
+        error("functional read data while the test is active");
+      end
     end
     func_write = 1'b0;
     func_read  = 1'b0;
     while (ctrl.state != ARRAY_DONE && cycle < start_cycle + 2000) @(negedge clk);
     if (ctrl.state != ARRAY_DONE) error("pause-only run never finished");
     if (test_active) error("test_active high after DONE");
+    if (inject_taken_total != taken_base) error("an ignored functional write took the injection");
+    set_inject('0);
     for (int i = 0; i < 8; i++) expect_read(rows[i]);
     functional_read_all();
     end_test();
@@ -1029,11 +1428,10 @@ module slice_harness
   task automatic test_functional_reset(bit repaired);
     repair_t value;
     int rows[$];
-    int due_rows[$];
     int due_at[$];
-    data_word_t due[$];
+    read_expect_t due[$];
+    read_expect_t expected;
     data_word_t data;
-    bit from_spare;
     bit write;
     bit read;
     int write_row;
@@ -1065,19 +1463,20 @@ module slice_harness
         func_write = 1'b1;
         func_write_addr = ROW_BITS'(rows[i]);
         func_write_data = data;
-        reference.logical_write(rows[i], data);
+        write_model(rows[i], data);
         @(negedge clk);
       end
       func_write = 1'b0;
     end
 
-    // Traffic before, during and after the reset
+    // Traffic before, during and after the reset. A read whose clocks from presentation to its
+    // data at the port meet a reset clock gives no event, because the reset clears the repair.
     lead = random.range(1, 3);
     reset_clocks = random.range(1, 5);
     tail = random.range(3, 6);
     total = lead + reset_clocks + tail;
     target = rows[random.range(0, rows.size()-1)];
-    for (int k = 0; k < total + LATENCY; k++) begin
+    for (int k = 0; k < total + READ_DELAY; k++) begin
       rst = k >= lead && k < lead + reset_clocks;
       write = k < total && random.chance(60);
       write_row = rows[random.range(0, rows.size()-1)];
@@ -1108,29 +1507,24 @@ module slice_harness
       if (rst) repair_now = '0;
       if (read) begin
         reference.repair = repair_now;
-        due.push_back(reference.logical_read(read_row, from_spare));
-        due_rows.push_back(read_row);
-        due_at.push_back(k + LATENCY - 1);
+        expected = read_model(read_row);
+        due.push_back(expected);
+        due_at.push_back(k + READ_DELAY - 1);
+        if (k + READ_DELAY < lead || k >= lead + reset_clocks) expect_read_event(expected, cycle);
       end
       if (write) begin
         reference.repair = write_repair;
-        reference.logical_write(write_row, data & ((data_word_t'(1) << WIDTH) - 1));
+        write_model(write_row, data);
       end
       reference.repair = repair_now;
       @(negedge clk);
       if (test_active) error("test_active high around a reset");
       while (due_at.size() > 0 && due_at[0] == k) begin
-        if (func_read_data != due[0]) begin
-          error($sformatf(
-                "functional read of row %0d %0s the reset: got %h, expected %h",
-                due_rows[0],
-                k < lead ? "before" : k < lead + reset_clocks ? "in" : "after",
-                func_read_data,
-                due[0]
-                ));
-        end
+        check_read(due[0],
+                   k < lead ? "functional before the reset" :
+                       k < lead + reset_clocks ? "functional in the reset" :
+                       "functional after the reset");
         void'(due.pop_front());
-        void'(due_rows.pop_front());
         void'(due_at.pop_front());
       end
     end
@@ -1161,37 +1555,28 @@ module slice_harness
   endfunction
 
   task automatic run_plan();
-    data_word_t due[$];
-    int due_rows[$];
+    read_expect_t due[$];
+    read_expect_t expected;
     int due_at[$];
-    bit from_spare;
     int clocks;
     clocks = plan_write.size();
-    for (int k = 0; k < clocks + LATENCY; k++) begin
+    for (int k = 0; k < clocks + READ_DELAY; k++) begin
       func_write = k < clocks && plan_write[k] >= 0;
       func_write_addr = func_write ? ROW_BITS'(plan_write[k]) : '0;
       func_write_data = func_write ? plan_write_data[k] : '0;
       func_read = k < clocks && plan_read[k] >= 0;
       func_read_addr = func_read ? ROW_BITS'(plan_read[k]) : '0;
       if (func_read) begin
-        due.push_back(reference.logical_read(plan_read[k], from_spare));
-        due_rows.push_back(plan_read[k]);
-        due_at.push_back(k + LATENCY - 1);
+        expected = read_model(plan_read[k]);
+        due.push_back(expected);
+        due_at.push_back(k + READ_DELAY - 1);
+        expect_read_event(expected, cycle);
       end
-      if (func_write) reference.logical_write(plan_write[k], plan_write_data[k]);
+      if (func_write) write_model(plan_write[k], plan_write_data[k]);
       @(negedge clk);
       while (due_at.size() > 0 && due_at[0] == k) begin
-        if (func_read_data != due[0]) begin
-          error($sformatf(
-                "read of row %0d in clock %0d: got %h, expected %h",
-                due_rows[0],
-                k - LATENCY + 1,
-                func_read_data,
-                due[0]
-                ));
-        end
+        check_read(due[0], $sformatf("clock %0d", k - READ_DELAY + 1));
         void'(due.pop_front());
-        void'(due_rows.pop_front());
         void'(due_at.pop_front());
       end
     end
@@ -1200,6 +1585,7 @@ module slice_harness
     plan_write.delete();
     plan_read.delete();
     plan_write_data.delete();
+    check_events_done();
   endtask
 
   task automatic test_functional_back_to_back();
@@ -1526,7 +1912,7 @@ module slice_harness
     ctrl.flags = '0;
     reference.repair = repair_now;
     reference.build(algorithm, 0);
-    reference.run(1'b0, BG_SOLID, '0);
+    reference.run(1'b0, 1'b0, BG_SOLID, '0);
     issue_index  = 0;
     issued_ops   = 0;
     result_index = 0;
@@ -1591,7 +1977,7 @@ module slice_harness
     ctrl.flags = '0;
     reference.repair = repair_now;
     reference.build(algorithm, stride);
-    reference.run(1'b0, BG_SOLID, '0);
+    reference.run(1'b0, 1'b0, BG_SOLID, '0);
     issue_index  = 0;
     issued_ops   = 0;
     result_index = 0;
@@ -1676,7 +2062,7 @@ module slice_harness
     ctrl.flags = '0;
     reference.repair = repair_now;
     reference.build(algorithm, 0);
-    reference.run(1'b0, BG_SOLID, '0);
+    reference.run(1'b0, 1'b0, BG_SOLID, '0);
     issue_index  = 0;
     issued_ops   = 0;
     result_index = 0;
@@ -1727,7 +2113,7 @@ module slice_harness
     ctrl.flags = '0;
     reference.repair = repair_now;
     reference.build(algorithm, 0);
-    reference.run(1'b0, BG_SOLID, '0);
+    reference.run(1'b0, 1'b0, BG_SOLID, '0);
     issue_index  = 0;
     issued_ops   = 0;
     result_index = 0;
@@ -1748,11 +2134,26 @@ module slice_harness
     end_test();
   endtask
 
+  function automatic ecc_inject_t random_inject();
+    ecc_inject_t value;
+    value = '0;
+    value.mode = random.chance(50) ? INJECT_ONCE : INJECT_ALWAYS;
+    value.test = random.chance(80);
+    value.functional = random.chance(50);
+    value.valid0 = random.chance(80);
+    value.column0 = ECC_COLUMN_BITS'(random.range(0, WIDTH - 1));
+    value.valid1 = random.chance(40);
+    value.column1 = ECC_COLUMN_BITS'(random.range(0, WIDTH - 1));
+    return value;
+  endfunction
+
   task automatic test_random(int index);
     int stops;
     begin_test($sformatf("random_%0d", index));
     random_algorithm(1'b1);
     knob_raw = random.chance(50);
+    knob_ecc = ECC && !knob_raw && random.chance(60);
+    if (ECC && random.chance(50)) knob_inject = random_inject();
     knob_diagnosis = random.chance(50);
     knob_stop_on_fail = random.chance(30);
     knob_background = background_e'(random.range(0, 4));
@@ -1765,6 +2166,372 @@ module slice_harness
     stops = random.range(0, 4);
     knob_check_gaps = stops == 0 && !knob_stop_on_fail && knob_release_delay == 0;
     run_algorithm(stops, 1'b0);
+    end_test();
+  endtask
+
+  // ECC TESTS
+  // A stuck cell that holds the inverse of what the cell stores now
+  function automatic void flip_main(int row, int column);
+    main_faults.add(row, column, !reference.main_memory[row][column]);
+  endfunction
+
+  function automatic void flip_spare(int index, int column);
+    spare_faults.add(index, column, !reference.spare_memory[index][column]);
+  endfunction
+
+  function automatic int data_column(int code_word, int bit_index);
+    return code_word * ECC_CODE_BITS + bit_index;
+  endfunction
+
+  function automatic int check_column(int code_word, int check);
+    return code_word * ECC_CODE_BITS + ECC_DATA_BITS + check;
+  endfunction
+
+  // Distinct random rows
+  function automatic void pick_rows(ref int rows[$], input int count);
+    int row;
+    rows.delete();
+    while (rows.size() < count) begin
+      row = random.range(0, DEPTH - 1);
+      if (!(row inside {rows})) rows.push_back(row);
+    end
+  endfunction
+
+  task automatic write_rows(int rows[$]);
+    foreach (rows[i]) plan_clock(rows[i], -1);
+    run_plan();
+  endtask
+
+  task automatic read_rows(int rows[$], int repeats);
+    for (int pass = 0; pass < repeats; pass++) foreach (rows[i]) expect_read(rows[i]);
+    functional_read_all();
+  endtask
+
+  // Stuck cells in data, check and spare columns and in a spare row, one or two per code word
+  task automatic test_ecc_faults();
+    repair_t value;
+    int rows[$];
+    int replaced;
+    int column;
+    begin_test("ecc_functional_faults");
+    pick_rows(rows, 6);
+    replaced = random.range(0, ECC_DATA_BITS - 1);
+    value = '0;
+    value.col0 = '{valid: 1'b1, col: COL_BITS'(data_column(CODE_WORDS - 1, replaced))};
+    value.row0 = '{valid: 1'b1, row: ROW_BITS'(rows[5])};
+    set_repair(value);
+    reference.repair = repair_now;
+    write_rows(rows);
+
+    // One data column, one check column, then two errors in code word 0
+    column = random.range(0, ECC_DATA_BITS - 1);
+    if (data_column(0, column) == int'(value.col0.col)) column = (column + 1) % ECC_DATA_BITS;
+    flip_main(rows[0], data_column(0, column));
+    flip_main(rows[1], check_column(CODE_WORDS - 1, random.range(0, ECC_CHECK_BITS - 1)));
+    flip_main(rows[2], data_column(0, (column + 7) % ECC_DATA_BITS));
+    flip_main(rows[2], check_column(0, random.range(0, ECC_CHECK_BITS - 1)));
+
+    // A corrected and an uncorrectable code word in one read, or three errors in one code word
+    flip_main(rows[3], data_column(0, random.range(0, ECC_DATA_BITS - 1)));
+    flip_main(rows[3], data_column(CODE_WORDS - 1, 40));
+    flip_main(rows[3], check_column(CODE_WORDS - 1, 3));
+
+    // The spare column holds the replaced bit, and the replaced main column is no longer read
+    flip_main(rows[4], WIDTH);
+    flip_main(rows[4], int'(value.col0.col));
+
+    // The spare row serves its row, and the main row under it is no longer read
+    flip_spare(0, check_column(CODE_WORDS - 1, random.range(0, ECC_CHECK_BITS - 1)));
+    flip_main(rows[5], data_column(0, 0));
+    flip_main(rows[5], data_column(0, 1));
+
+    read_rows(rows, 2);
+    end_test();
+  endtask
+
+  // Injection into functional writes: next write and every write, positions in data, check and
+  // spare columns, and a setting for test writes only
+  task automatic test_ecc_injection();
+    repair_t value;
+    ecc_inject_t setting;
+    int rows[$];
+    int taken_base;
+    int expected_taken;
+    int replaced;
+    begin_test("ecc_functional_injection");
+    pick_rows(rows, 8);
+    replaced = data_column(CODE_WORDS - 1, random.range(0, ECC_DATA_BITS - 1));
+    value = '0;
+    value.col1 = '{valid: 1'b1, col: COL_BITS'(replaced)};
+    set_repair(value);
+    reference.repair = repair_now;
+    taken_base = inject_taken_total;
+    expected_taken = 0;
+
+    // Next write: only the first of two writes is injected
+    setting = '0;
+    setting.mode = INJECT_ONCE;
+    setting.functional = 1'b1;
+    setting.valid0 = 1'b1;
+    setting.column0 = ECC_COLUMN_BITS'(data_column(0, random.range(0, ECC_DATA_BITS - 1)));
+    set_inject(setting);
+    plan_clock(rows[0], -1);
+    plan_clock(rows[1], -1);
+    run_plan();
+    expected_taken += 1;
+
+    // Every write, two positions in one code word
+    setting.mode = INJECT_ALWAYS;
+    setting.valid1 = 1'b1;
+    setting.column1 = ECC_COLUMN_BITS'(check_column(0, random.range(0, ECC_CHECK_BITS - 1)));
+    set_inject(setting);
+    plan_clock(rows[2], -1);
+    plan_clock(rows[3], -1);
+    run_plan();
+    expected_taken += 2;
+
+    // A position in a column that a spare column replaces lands in the spare column
+    setting = '0;
+    setting.mode = INJECT_ALWAYS;
+    setting.functional = 1'b1;
+    setting.valid1 = 1'b1;
+    setting.column1 = ECC_COLUMN_BITS'(replaced);
+    set_inject(setting);
+    plan_clock(rows[4], -1);
+    run_plan();
+    expected_taken += 1;
+
+    // One position in each code word, or a check column of the only one
+    setting = '0;
+    setting.mode = INJECT_ONCE;
+    setting.functional = 1'b1;
+    setting.valid0 = 1'b1;
+    setting.column0 = ECC_COLUMN_BITS'(check_column(0, random.range(0, ECC_CHECK_BITS - 1)));
+    setting.valid1 = CODE_WORDS > 1;
+    setting.column1 = ECC_COLUMN_BITS'(data_column(CODE_WORDS - 1, 5));
+    set_inject(setting);
+    plan_clock(rows[5], -1);
+    run_plan();
+    expected_taken += 1;
+
+    // A setting for test writes alone, and an off setting with valid positions
+    setting.mode = INJECT_ALWAYS;
+    setting.functional = 1'b0;
+    setting.test = 1'b1;
+    set_inject(setting);
+    plan_clock(rows[6], -1);
+    run_plan();
+    setting.mode = INJECT_OFF;
+    setting.functional = 1'b1;
+    set_inject(setting);
+    plan_clock(rows[7], -1);
+    run_plan();
+    set_inject('0);
+
+    if (inject_taken_total - taken_base != expected_taken) begin
+      error($sformatf(
+            "%0d writes took the injection, expected %0d",
+            inject_taken_total - taken_base,
+            expected_taken
+            ));
+    end
+    read_rows(rows, 1);
+    end_test();
+  endtask
+
+  // ECC view: the code words of the data background, decoded reads, faults in data, check and
+  // spare cells, and injection into test writes
+  task automatic test_ecc_view_budget(bit diagnosis);
+    begin_test($sformatf("march_c_budget_ecc%0s", diagnosis ? "_diagnosis" : ""));
+    march_c_minus();
+    set_repair(random_repair());
+    knob_ecc = 1'b1;
+    knob_diagnosis = diagnosis;
+    knob_background = BG_CHECKERBOARD;
+    run_algorithm(0, 1'b1);
+    end_test();
+  endtask
+
+  task automatic test_ecc_view_faults();
+    repair_t value;
+    int rows[$];
+    phys_word_t written;
+    begin_test("march_c_ecc_faults_diagnosis");
+    march_c_minus();
+    pick_rows(rows, 6);
+    value = '0;
+    value.row1 = '{valid: 1'b1, row: ROW_BITS'(rows[4])};
+    value.col0 = '{valid: 1'b1, col: COL_BITS'(check_column(0, 2))};
+    set_repair(value);
+    knob_ecc = 1'b1;
+    knob_diagnosis = 1'b1;
+    knob_drain_period = 2;
+    knob_background = BG_WORD;
+    knob_word = word_t'(random.next());
+
+    // Single stuck cells are corrected and pass, two in one code word fail
+    main_faults.add(rows[0], data_column(0, random.range(0, ECC_DATA_BITS - 1)), 1'b1);
+    main_faults.add(rows[1], check_column(CODE_WORDS - 1, 6), 1'b0);
+    main_faults.add(rows[2], data_column(CODE_WORDS - 1, 17), 1'b1);
+    main_faults.add(rows[2], data_column(CODE_WORDS - 1, 18), 1'b1);
+    main_faults.add(rows[3], WIDTH, 1'b1);
+    spare_faults.add(1, data_column(0, 9), 1'b0);
+
+    // Each check bit covers an even number of data bits, so the check bits of the word background
+    // are the same in both polarities. Two of them stuck inverted make every read of the row
+    // uncorrectable with its data bits intact.
+    written = ecc_encode(
+        data_word_t'(reference.pattern(BG_WORD, knob_word, rows[5], DATA_BITS, 1'b0)), CODE_WORDS);
+    main_faults.add(rows[5], check_column(0, 0), !written[check_column(0, 0)]);
+    main_faults.add(rows[5], check_column(0, 5), !written[check_column(0, 5)]);
+    run_algorithm(0, 1'b0);
+    end_test();
+  endtask
+
+  task automatic test_ecc_view_injection(inject_mode_e mode, bit stop_on_fail);
+    ecc_inject_t setting;
+    begin_test($sformatf("march_c_ecc_injection_%0s%0s", mode.name(), stop_on_fail ? "_stop" : ""));
+    march_c_minus();
+    set_repair(random_repair());
+    knob_ecc = 1'b1;
+    knob_stop_on_fail = stop_on_fail;
+    knob_check_gaps = 1'b0;
+    knob_background = BG_COLUMN_STRIPE;
+    setting = '0;
+    setting.mode = mode;
+    setting.test = 1'b1;
+    setting.functional = random.chance(50);
+    setting.valid0 = 1'b1;
+    setting.column0 =
+        ECC_COLUMN_BITS'(random.range(0, stop_on_fail ? ECC_CODE_BITS - 1 : WIDTH - 1));
+    // Two positions in code word 0 make every injected write uncorrectable
+    setting.valid1 = stop_on_fail;
+    setting.column1 = ECC_COLUMN_BITS'((int'(setting.column0) + 1) % ECC_CODE_BITS);
+    knob_inject = setting;
+    run_algorithm(0, 1'b0);
+    end_test();
+  endtask
+
+  // Raw-view and repaired-view test writes never take the injection
+  task automatic test_ecc_views_not_injected(bit raw);
+    begin_test($sformatf("march_c_%0s_not_injected", raw ? "raw" : "repaired"));
+    march_c_minus();
+    knob_raw = raw;
+    knob_inject = '{
+        mode: INJECT_ALWAYS,
+        test: 1'b1,
+        functional: 1'b1,
+        valid0: 1'b1,
+        column0: 8'd3,
+        default: '0
+    };
+    run_algorithm(0, 1'b0);
+    end_test();
+  endtask
+
+  // A data breakpoint compares the corrected data, so it fires on a row with a stuck cell
+  task automatic test_ecc_view_data_breakpoint();
+    int row;
+    begin_test("ecc_data_breakpoint_corrected");
+    march_c_minus();
+    knob_ecc = 1'b1;
+    knob_check_gaps = 1'b0;
+    row = random.range(0, DEPTH - 1);
+    main_faults.add(row, data_column(0, 3), 1'b1);
+    ctrl.bp_valid = 2'b01;
+    ctrl.bp_row[0] = ROW_BITS'(row);
+    ctrl.bp_row_mask[0] = '1;
+    ctrl.bp_data = 2'b01;
+    bp_value[0] = '0;
+    bp_mask[0] = (data_word_t'(1) << DATA_BITS) - 1;
+    run_algorithm(0, 1'b0);
+    if (stop_count < 1) error("data breakpoint on corrected data never stopped the array");
+    end_test();
+  endtask
+
+  // REPAIR CHANGE UNDER FUNCTIONAL READS
+  // A row is read in every clock while the repair register is written once. Reads whose clocks
+  // from presentation to their data at the port include the write give no event and their data is
+  // not defined. The others read through the register in force when they were presented.
+  task automatic test_ecc_repair_change(int source);
+    repair_t old_repair;
+    repair_t new_repair;
+    int row;
+    int clocks;
+    int change;
+    int due_at[$];
+    read_expect_t due[$];
+    bit due_checked[$];
+    read_expect_t expected;
+    bit in_window;
+    string source_name;
+    source_name = source == 0 ? "same_value" : source == 1 ? "chain_update" : "new_spare_row";
+    begin_test($sformatf("ecc_repair_change_%0s", source_name));
+    row = random.range(0, DEPTH - 1);
+
+    // Every read has an event until the change. A change to the same value keeps reading a spare
+    // row with a stuck cell. A change that adds the spare row moves the reads from a main row with
+    // a stuck cell to a clean spare row that holds older data.
+    new_repair = random_repair();
+    new_repair.row0 = '{valid: 1'b1, row: ROW_BITS'(row)};
+    old_repair = (source == 2) ? repair_t'('0) : new_repair;
+    set_repair(new_repair);
+    reference.repair = repair_now;
+    plan_clock(row, -1);
+    run_plan();
+    set_repair(old_repair);
+    reference.repair = repair_now;
+    if (source == 2) begin
+      plan_clock(row, -1);
+      run_plan();
+      flip_main(row, data_column(0, random.range(0, ECC_DATA_BITS - 1)));
+    end else begin
+      flip_spare(0, check_column(0, random.range(0, ECC_CHECK_BITS - 1)));
+    end
+
+    // The chain register holds the value that its update writes
+    if (source == 1) begin
+      for (int i = REPAIR_BITS - 1; i >= 0; i--) begin
+        chain_in = new_repair[i];
+        pulse(chain_shift);
+      end
+    end
+
+    clocks = READ_DELAY + 8;
+    for (change = 2; change < clocks - 1; change++) begin
+      for (int k = 0; k < clocks + READ_DELAY; k++) begin
+        func_read = k < clocks;
+        func_read_addr = ROW_BITS'(row);
+        wrap_ctrl.repair_value = new_repair;
+        wrap_ctrl.repair_write = k == change && source != 1;
+        chain_update = k == change && source == 1;
+        if (k < clocks) begin
+          reference.repair = k > change ? new_repair : old_repair;
+          expected = read_model(row);
+          in_window = change >= k && change <= k + READ_DELAY;
+          if (!in_window) expect_read_event(expected, cycle);
+          due.push_back(expected);
+          due_checked.push_back(!in_window);
+          due_at.push_back(k + READ_DELAY - 1);
+        end
+        @(negedge clk);
+        wrap_ctrl.repair_write = 1'b0;
+        chain_update = 1'b0;
+        while (due_at.size() > 0 && due_at[0] == k) begin
+          if (due_checked[0]) check_read(due[0], $sformatf("change in clock %0d", change));
+          void'(due.pop_front());
+          void'(due_checked.pop_front());
+          void'(due_at.pop_front());
+        end
+      end
+      func_read = 1'b0;
+      check_events_done();
+      repair_now = new_repair;
+      reference.repair = repair_now;
+      if (wrap_ctrl.repair_active != new_repair) error("repair register did not take the change");
+      set_repair(old_repair);
+      reference.repair = repair_now;
+    end
     end_test();
   endtask
 
@@ -1991,7 +2758,7 @@ module slice_harness
     random = new(SEED);
     main_faults = fault_lookup($sformatf("%m.wrap.%0s.main_ram", RAM_SCOPE));
     spare_faults = fault_lookup($sformatf("%m.wrap.%0s.spare_ram", RAM_SCOPE));
-    reference = new(DEPTH, WIDTH, ADDR_BITS, TWO_PORT, main_faults, spare_faults);
+    reference = new(DEPTH, WIDTH, ADDR_BITS, TWO_PORT, ECC, main_faults, spare_faults);
     set_knobs_default();
     reset_design();
 
@@ -2023,6 +2790,20 @@ module slice_harness
     test_stop_in_pause(1'b1);
     test_pauses();
     test_reset_mid_run();
+    if (ECC) begin
+      test_ecc_faults();
+      test_ecc_injection();
+      test_ecc_view_budget(1'b0);
+      test_ecc_view_budget(1'b1);
+      test_ecc_view_faults();
+      test_ecc_view_injection(INJECT_ONCE, 1'b0);
+      test_ecc_view_injection(INJECT_ALWAYS, 1'b0);
+      test_ecc_view_injection(INJECT_ALWAYS, 1'b1);
+      test_ecc_views_not_injected(1'b0);
+      test_ecc_views_not_injected(1'b1);
+      test_ecc_view_data_breakpoint();
+      for (int source = 0; source < 3; source++) test_ecc_repair_change(source);
+    end
     end_of_run_sweeps();
     for (int i = 0; i < RANDOM_RUNS; i++) test_random(i);
 

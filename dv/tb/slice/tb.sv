@@ -1,6 +1,6 @@
 module tb;
 
-  localparam int HARNESSES = 7;
+  localparam int HARNESSES = 11;
   localparam longint CYCLE_LIMIT = 6_000_000;
 
   logic                   clk;
@@ -19,6 +19,7 @@ module tb;
       .ADDR_BITS(6),
       .WIDTH(16),
       .LATENCY(1),
+      .FAIL_SLOT(3),
       .RANDOM_RUNS(10),
       .SEED(64'd11)
   ) h_1p_64x16 (
@@ -79,6 +80,7 @@ module tb;
       .ADDR_BITS(6),
       .WIDTH(64),
       .LATENCY(1),
+      .FAIL_SLOT(0),
       .RANDOM_RUNS(8),
       .SEED(64'd15)
   ) h_1r1w_64x64 (
@@ -116,6 +118,72 @@ module tb;
       .passed(passed[6]),
       .failed(failed[6]),
       .finished(finished[6])
+  );
+
+  // ECC shapes of both builds' slot 2, an ECC 1R1W latency-1 shape and a narrow plain
+  // single-port latency-2 shape of width 144, which no build has
+  slice_harness #(
+      .TWO_PORT(1'b0),
+      .DEPTH(4096),
+      .ADDR_BITS(12),
+      .WIDTH(144),
+      .LATENCY(2),
+      .ECC(1'b1),
+      .FAIL_SLOT(2),
+      .RANDOM_RUNS(3),
+      .SEED(64'd18)
+  ) h_1p_4096x144_ecc (
+      .clk(clk),
+      .passed(passed[7]),
+      .failed(failed[7]),
+      .finished(finished[7])
+  );
+
+  slice_harness #(
+      .TWO_PORT(1'b0),
+      .DEPTH(1024),
+      .ADDR_BITS(10),
+      .WIDTH(72),
+      .LATENCY(2),
+      .ECC(1'b1),
+      .RANDOM_RUNS(4),
+      .SEED(64'd19)
+  ) h_1p_1024x72_ecc (
+      .clk(clk),
+      .passed(passed[8]),
+      .failed(failed[8]),
+      .finished(finished[8])
+  );
+
+  slice_harness #(
+      .TWO_PORT(1'b1),
+      .DEPTH(64),
+      .ADDR_BITS(6),
+      .WIDTH(72),
+      .LATENCY(1),
+      .ECC(1'b1),
+      .RANDOM_RUNS(10),
+      .SEED(64'd20)
+  ) h_1r1w_64x72_ecc (
+      .clk(clk),
+      .passed(passed[9]),
+      .failed(failed[9]),
+      .finished(finished[9])
+  );
+
+  slice_harness #(
+      .TWO_PORT(1'b0),
+      .DEPTH(64),
+      .ADDR_BITS(6),
+      .WIDTH(144),
+      .LATENCY(2),
+      .RANDOM_RUNS(8),
+      .SEED(64'd21)
+  ) h_1p_64x144 (
+      .clk(clk),
+      .passed(passed[10]),
+      .failed(failed[10]),
+      .finished(finished[10])
   );
 
   // RESULT AND WATCHDOG
