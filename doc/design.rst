@@ -186,6 +186,36 @@ behind the request register. A read's result leaves 3 + L clocks after issue, an
 while any operation is in the request register, the read pipeline or the XOR stage. The 44-bit repair
 register is also a segment of the serial repair chain, driven by the node's own chain registers.
 
+An ECC array (parameter ``ECC``) stores W / 72 code words per row and keeps the RAMs, the CAM and the
+steering of any other array. Its functional writes and ECC-view test writes pass through
+``tmb_ecc_write``: one encoder per code word, one XOR per stored column for the injection, and the
+spare-column selects. The selects of the data columns take their bit straight from the write data,
+beside the encoder, and the check columns join them at the last OR, so the encoder is never in
+series with the wide select. Raw-view and repaired-view test writes still take the plain steering,
+and a last two-way select, driven from the request register, picks between the two. Injection
+positions are stored columns before the steering, so a flip follows its column into a spare column.
+
+On the read side ``tmb_ecc_read`` decodes the steered word, one decoder per code word, into a decode
+register that loads only when a functional read or an ECC-view test read returns its data. That
+register drives ``func_read_data`` and both flags, gated to zero while ``test_active`` is high, so a
+functional read takes L + 1 clocks. A test read and a functional read never return in one clock,
+because functional requests stop before the first test operation issues. An ECC-view read is
+compared one clock later than the other views, from the decode register, with its tags held one
+stage more. The event register loads one clock after the decode register, so a functional read's
+event leaves L + 2 clocks after the read was presented. It is dropped when the repair register was
+written in any clock from the presentation to the clock its data left the decode register. The
+wrapper keeps those L + 2 clocks of repair writes and chain updates in a short shift register, and a
+core reset sets it, because the reset clears the repair register too.
+
+The longest new paths are the functional write of an ECC array and the decode. A functional write
+goes from the port through a two-way select, the encoder (an XOR of 26 data bits per check bit), the
+one-hot select of 16 check bits, the OR with the data columns' select, the injection XOR and the
+final select into the RAM, about 15 gate levels. The data columns pass only the first select, the
+injection XOR and the final select. The decode runs from the RAM output or the latency-2 output
+register through the spare-row select and the steering, then an XOR of 27 stored bits per syndrome
+bit, a compare of the 8-bit syndrome with each column's and one XOR per data bit, about 12 gate
+levels ahead of the decode register.
+
 Root
 ----
 

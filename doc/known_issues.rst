@@ -246,9 +246,10 @@ Weaknesses found by reading or by probes
 - The functional read path from the RAM through the column steering to ``func_read_data`` has no
   register, which the tile's timing must allow for. The specification fixes the functional read
   latency.
-- The read-completion flag of a latency-2 memory wrapper and the registers that run its spare-row RAM
-  a clock behind have no reset, so that functional reads and writes go on through a core reset. They
-  are defined one clock after the first clock edge.
+- The read-completion flag of a latency-2 memory wrapper, the registers that run its spare-row RAM
+  a clock behind and the functional-read stages and decode register of an ECC array have no reset, so
+  that functional reads and writes go on through a core reset. They are defined within L + 1 clocks
+  of the first clock edge.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
   On the current RTL every node controller endpoint has at least 589.9 ps of slack in the large build

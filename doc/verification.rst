@@ -86,7 +86,13 @@ Only the hardest units have benches of their own.
        fail, address and data breakpoints) swept across the end of runs that end in a read, a write,
        one pause or two, with state and stop fields checked together every clock, and functional
        writes and reads of spare-mapped rows on consecutive clocks (``functional_back_to_back``),
-       against a bench reference
+       against a bench reference. ECC shapes (slot 2 of both builds, a 1R1W latency-1 array of
+       width 72) add decoded functional reads with stuck cells in data, check, spare-column and
+       spare-row cells, injection into functional and test writes, ECC-view runs, syndrome events
+       against a bench encoder and decoder typed from the specification's table, and reads in every
+       clock around a write of the repair register. A plain single-port latency-2 shape of width 144
+       runs the end-of-run sweeps. Shapes of a build slot also feed that slot's fail slot and check
+       its records and counters against the reference
    * - tap
      - ``test-tap``
      - the TAP controller, IR, IDCODE, BYPASS, PACKET and STATUS, TAP and core resets, captures of
