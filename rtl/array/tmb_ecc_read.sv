@@ -12,9 +12,10 @@ module tmb_ecc_read
     input logic rst,
 
     // READS AT THE RAM
-    input logic                 functional_read,  // a functional read enables the RAM
+    input logic functional_read,  // a functional read enables the RAM
     input logic [ADDR_BITS-1:0] functional_row,
-    input logic                 repair_change,    // the repair register is written in this clock
+    input logic repair_change,  // the repair register is written in this clock
+    input logic events_enable,  // a functional read presented now may give an event
 
     // READ DATA AFTER THE STEERING
     input logic [    WIDTH-1:0] read_data,
@@ -42,16 +43,19 @@ module tmb_ecc_read
   // Functional reads keep their latency through a core reset, so these stages follow the RAM
   // enable without a reset, like the output stage of the wrapper.
   logic  [LATENCY:0] functional_stage;
-  addr_t             functional_stage_row[LATENCY+1];
+  addr_t             functional_stage_row     [LATENCY+1];
+  logic  [LATENCY:0] functional_stage_enabled;
 
-  assign functional_stage[0]     = functional_read;
-  assign functional_stage_row[0] = functional_row;
+  assign functional_stage[0]         = functional_read;
+  assign functional_stage_row[0]     = functional_row;
+  assign functional_stage_enabled[0] = events_enable;
 
   for (genvar k = 1; k <= LATENCY; k++) begin : g_stage
     always_ff @(posedge clk) begin
       functional_stage[k] <= functional_stage[k-1];
       if (functional_stage[k-1]) begin
         functional_stage_row[k] <= functional_stage_row[k-1];
+        functional_stage_enabled[k] <= functional_stage_enabled[k-1];
       end
     end
   end
@@ -73,6 +77,7 @@ module tmb_ecc_read
   logic                              load;
   logic                              fresh;
   logic                              fresh_functional;
+  logic                              fresh_enabled;  // presented after boot, outside reset
   logic                              decode_spare;
   addr_t                             decode_row;
   ecc_code_status_t [CODE_WORDS-1:0] decode_status;
@@ -86,6 +91,7 @@ module tmb_ecc_read
       decode_spare     <= spare;
       decode_row       <= functional_stage[LATENCY] ? functional_stage_row[LATENCY] : test_row;
       fresh_functional <= functional_stage[LATENCY];
+      fresh_enabled    <= !functional_stage[LATENCY] || functional_stage_enabled[LATENCY];
     end
   end
 
@@ -135,7 +141,7 @@ module tmb_ecc_read
     if (rst) begin
       event_valid <= 1'b0;
     end else begin
-      event_valid <= fresh && syndrome_seen && !(fresh_functional && changed);
+      event_valid <= fresh && syndrome_seen && fresh_enabled && !(fresh_functional && changed);
     end
   end
 

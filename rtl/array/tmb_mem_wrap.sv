@@ -544,6 +544,7 @@ module tmb_mem_wrap
         .functional_read(read_enable && !request_valid),
         .functional_row (read_addr),
         .repair_change  (ctrl.repair_write || chain_update),
+        .events_enable  (ecc.events_enable),
         .read_data      (logical_read),
         .spare          (spare_select),
         .test_read      (view_ecc && stage_valid[LATENCY] && stage_tag[LATENCY].read),

@@ -9,7 +9,20 @@ interface tmb_ecc_if;
 
   // Log to wrapper
   ecc_inject_t inject;
+  logic        events_enable;  // boot is done and the core is out of reset
 
-  modport wrap(output event_valid, output event_data, output inject_taken, input inject);
-  modport log(input event_valid, input event_data, input inject_taken, output inject);
+  modport wrap(
+      output event_valid,
+      output event_data,
+      output inject_taken,
+      input inject,
+      input events_enable
+  );
+  modport log(
+      input event_valid,
+      input event_data,
+      input inject_taken,
+      output inject,
+      output events_enable
+  );
 endinterface

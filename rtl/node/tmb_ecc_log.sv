@@ -213,6 +213,7 @@ module tmb_ecc_log
 
       // Injection is off from the first clock of a core reset, before the setting register clears
       assign ecc[slot].inject = rst ? '0 : setting;
+      assign ecc[slot].events_enable = events_enable;
     end else begin : g_plain
       // verilator lint_off UNUSEDSIGNAL
       logic plain_unused;
@@ -236,6 +237,7 @@ module tmb_ecc_log
       assign first_event[slot] = '0;
       assign inject[slot] = '0;
       assign ecc[slot].inject = '0;
+      assign ecc[slot].events_enable = 1'b0;
     end
   end
 

@@ -231,14 +231,8 @@ module tmb_top
   logic [ARRAYS-1:0] grant_sent;
   logic [WEIGHT_BITS-1:0] budget_sent;
 
-  // Syndrome events count from the clock after boot is done until the next core reset
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      ecc_events_enable <= 1'b0;
-    end else begin
-      ecc_events_enable <= boot_done;
-    end
-  end
+  // Reads presented while boot is done and the core is out of reset give syndrome events
+  assign ecc_events_enable = boot_done && !rst;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -162,6 +162,7 @@ module slice_harness
   // statement that changed it
   assign inject_now = inject_effective(inject_setting, inject_used_epoch == inject_epoch, rst);
   assign ecc_port.inject = inject_now;
+  assign ecc_port.events_enable = 1'b1;
 
   always @(posedge clk) begin
     if (!rst && ecc_port.inject_taken) begin
