@@ -181,6 +181,7 @@ TMB_TEST(ecc_read_resend, 80000000) {
   int cut_in_flight = 0;
   int cut_partial = 0;
   int duplicates = 0;
+  int between = 0;
   for (int round = 0; round < rounds; round++) {
     const int kind = round < 5 ? round : harness.chance(0.5) ? 0 : static_cast<int>(harness.random_range(1, 4));
     const std::string name = "round " + std::to_string(round);
@@ -193,6 +194,10 @@ TMB_TEST(ecc_read_resend, 80000000) {
         harness.require(answer.status() == TMB_ST_OK, name + ": READ_ECC answered " + answer.describe());
         keep(parse_read_ecc(answer), name);
         kept++;
+        if (round == 0 || harness.chance(0.3)) {
+          tap_reset(round);
+          between++;
+        }
         break;
       }
       case 1: {
@@ -267,7 +272,7 @@ TMB_TEST(ecc_read_resend, 80000000) {
   harness.note(std::to_string(reads.presented) + " reads, " + std::to_string(logged) + " logged; " + std::to_string(kept) +
                " answers kept, " + std::to_string(dropped) + " dropped, " + std::to_string(cut_in_flight) +
                " cut by a TAP reset in flight, " + std::to_string(cut_partial) + " requests cut, " +
-               std::to_string(duplicates) + " duplicates");
+               std::to_string(duplicates) + " duplicates, " + std::to_string(between) + " TAP resets between reads");
   harness.check(logged > 16 && last.not_logged > 0, "the case needs more than 16 logged events and some not logged");
   session.finish();
 }
