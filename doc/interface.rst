@@ -1891,8 +1891,8 @@ is not raw.
 An ECC-view fail record carries the data syndrome (corrected data XOR expected) in words 2 to 5,
 data bit b in bit b mod 32 of word 2 + b div 32, and zero above D. Word 6 holds the syndrome of code
 word 0 in bits 7:0 and of code word 1 in bits 15:8, and word 0 the result of code word 0 in bits 13:12
-and of code word 1 in bits 15:14. Those fields are zero in records of the other views, and code word 1's
-are zero on a 72-bit array. The failing reads, rows and columns of READ_STATUS count ECC-view fails, and
+and of code word 1 in bits 15:14. Word 0 bits 15:12 are zero in records of the other views, where word 6
+keeps its meaning of syndrome bits 128 and up. Code word 1's fields are zero on a 72-bit array. The failing reads, rows and columns of READ_STATUS count ECC-view fails, and
 the failing columns count the data syndrome bits. A data breakpoint compares the corrected data.
 
 Syndrome events
@@ -1932,8 +1932,9 @@ as not logged. Functional traffic is never stalled. Each entry is stamped as it 
 node's 16-bit running event number, which starts at 0 after a core reset and counts logged entries
 modulo 65,536. CLEAR_ECC does not restart it.
 
-The node's ECC alarm is high while some ECC array of the node has a nonzero uncorrectable count, or a
-nonzero threshold and a corrected count at or above it. ``irq_ecc`` is a register, high two clocks
+The node's ECC alarm is a register, one clock behind the counts and the threshold, that is high while
+some ECC array of the node has a nonzero uncorrectable count, or a nonzero threshold and a corrected
+count at or above it. ``irq_ecc`` is a register, high two clocks
 after some node's alarm is high.
 
 Injection
@@ -2219,7 +2220,7 @@ Where requests meet
    * - SET_ECC and an event in its decode clock
      - the event is logged or not by the functional logging enable from before the SET_ECC
    * - SET_ECC lowering the threshold below a count already reached
-     - the node's alarm rises in the next clock, and ``irq_ecc`` two clocks later
+     - the node's alarm rises in the second clock after the decode, and ``irq_ecc`` two clocks later
    * - a functional read of an ECC array and a write of its repair register
      - the read gives no event, and its data is not defined (see ECC-protected arrays)
    * - READ_ECC of one node from both ports
