@@ -1,9 +1,34 @@
 Known issues
 ============
 
-These are the missed targets, unmet checks, waivers and runs not made of release 1.0, and the
+These are the missed targets, unmet checks, waivers and runs not made of release 1.0 and the ECC addition, and the
 weaknesses found by probes or by reading, each with its reason. Every feature of the specification is
 built, and none of the issues below corrupts data or hangs the block.
+
+ECC-protected arrays
+--------------------
+
+The ECC addition is built as the specification states, and these points are open.
+
+- Core clock. ``make synth-small`` misses 2,353 ps by 10.1 ps and ``make synth-large`` by 95.2 ps, after
+  two attempts. Every failing endpoint is a snapshot register of the syndrome log's READ_ECC entries,
+  whose load enable comes from the node controller's decode late in its clock. The fix is to register
+  the log's command inputs and answer READ_ECC one clock later. The functional write and read paths of
+  the ECC arrays meet the clock in both builds.
+- ``ecc_clear_threshold`` fails. When CLEAR_ECC is decoded while an event waits in the array's holding
+  register, that event is emptied with the register, so the event number advances by one less than the
+  events read. The specification says CLEAR_ECC empties the holding register, and the test expects the
+  event to be logged after the clear. Which is meant is not settled.
+- ``ecc_core_reset`` and ``ecc_repair_change`` fail on the model's bridge. It judges reads in flight
+  across a repair command under the new register, places the window of reads without an event one clock
+  short of the specification's, and gives an event to a read presented before a core reset and none to
+  the read in the first clock with ``boot_done`` high.
+- ``ecc_view_march_c`` (large build) fails for its double-fault case, which took 41,672 clocks against
+  10N+32 = 40,992. The fault-free ECC-view run is within the budget.
+- Not run on the ECC RTL: ``make pnr``, ``make gate-small``, ``make test-top-long``, ``make coverage-long``,
+  ``make formal-long``, ``make sim-checkers``, the mutant stage and a whole ``.ci/run``. The new draw of
+  mutants over the changed lines has not been made. The CI list of both builds ran with the four
+  failures above.
 
 Sign-off not complete
 ---------------------
