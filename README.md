@@ -70,6 +70,8 @@ protocol models in [doc/protocol_models.rst](doc/protocol_models.rst) and the de
 
 ## Features
 
+- ECC-protected arrays (slot 2 of both builds): a (72,64) Hsiao code on functional accesses, an ECC test view, syndrome events into a per-node log with counts, a first-uncorrectable register, error injection, the commands SET_ECC, CLEAR_ECC and READ_ECC, and `irq_ecc`. Open points are in doc/known_issues.rst.
+
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a 34-bit PACKET register with per-scan word acceptance, and a
   STATUS snapshot that every capture reads whole, whatever the host does with TCK, crossing to the
   core clock through gray-coded FIFOs.
@@ -146,9 +148,9 @@ with no recorded figure says so.
 
 | result | target | measured | make target |
 |---|---|---|---|
-| core clock, synthesis of both builds at full size, slow corner | 425 MHz (2,353 ps), no negative setup slack | met. Worst setup slack +167.7 ps in the large build and +80.8 ps in the small build, no failing endpoint. Synthesis's own estimate of the layout leaves +5 ps and +12 ps | `make synth-large`, `make synth-small` |
-| layout of the small build whole, `clk` at 2,353 ps and `tck` at 20,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, a minimum and maximum delay on every port, routed netlist equal to the RTL | met. 0 of 525,263 nets unrouted, 0 DRC violations, setup +756.80 ps (slow) and +1,367.38 ps (fast), hold +34.47 ps (slow) and +17.62 ps (fast), no port without both delays, synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
-| synthesized netlist of the small build | one top-level test passes, every control output known after reset from X | met. `smoke` and `diag_full_rate` pass, and the netlist leaves reset from X with every control output known and finishes boot. The large build's netlist has not been simulated | `make gate-small` |
+| core clock, synthesis of both builds at full size, slow corner | 425 MHz (2,353 ps), no negative setup slack | missed with the ECC arrays (listed): worst setup slack -10.1 ps in the small build and -95.2 ps in the large build, every failing endpoint in the READ_ECC snapshot of the syndrome log. Before the ECC addition +80.8 ps and +167.7 ps | `make synth-small`, `make synth-large` |
+| layout of the small build whole (RTL before the ECC addition), `clk` at 2,353 ps and `tck` at 20,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, a minimum and maximum delay on every port, routed netlist equal to the RTL | met. 0 of 525,263 nets unrouted, 0 DRC violations, setup +756.80 ps (slow) and +1,367.38 ps (fast), hold +34.47 ps (slow) and +17.62 ps (fast), no port without both delays, synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
+| synthesized netlist of the small build (RTL before the ECC addition) | one top-level test passes, every control output known after reset from X | met. `smoke` and `diag_full_rate` pass, and the netlist leaves reset from X with every control output known and finishes boot. The large build's netlist has not been simulated | `make gate-small` |
 | March C- on the 4,096-word array, large build | 10N plus at most 32 cycles from START to DONE, in both views | met. 10N+29 (40,989 cycles from the START's last word entering the port to `irq_done`) in the raw view in diagnosis mode and the repaired view in production mode | `make test` (`march_c_budget`) |
 | repair rate on 20,000 random repairable fault maps from a fixed seed | at least 99% of the exhaustive solver | 99.88% (24 maps missed, each needing a failing spare line) | `make test-ra-long` |
 | repair rate through analysis, repair and rerun at top level, large build | at least 99% of the exhaustive solver | met. 320 of 320 solver-repairable maps repaired (100.00%) | `make test-top-long` (`repair_rate_top`) |
