@@ -32,10 +32,10 @@ set core_inputs [get_ports {
 }]
 set core_outputs [get_ports {
   port_in_ready port_out_valid port_out_data[*]
-  func_read_data[*] test_active[*]
+  func_read_data[*] func_read_corrected[*] func_read_uncorrectable[*] test_active[*]
   scan_clk[*] scan_enable[*] scan_in[*]
   fuse_clk fuse_select fuse_data_out
-  boot_done boot_error irq_done irq_fail
+  boot_done boot_error irq_done irq_fail irq_ecc
 }]
 set tap_inputs [get_ports {tms tdi}]
 set tap_outputs [get_ports {tdo tdo_enable}]

@@ -10,13 +10,13 @@ smtbmc bitwuzla
 # and every register but verdict_flag_response is compared at every clock, which makes the check
 # inductive, and that register may differ only before a decode and while no response is built.
 [script]
-read_slang --allow-toplevel-iface-ports gold/tmb_pkg.sv gold/tmb_build_pkg.sv gold/tmb_ra_pkg.sv gold/tmb_stream_if.sv gold/tmb_seq_ctrl_if.sv gold/tmb_wrap_ctrl_if.sv gold/tmb_fail_ctrl_if.sv gold/tmb_fifo.sv gold/tmb_node_response.sv gold/tmb_node_decode.sv gold/tmb_node_readout.sv gold/tmb_node_ctrl.sv --top tmb_node_ctrl
+read_slang --allow-toplevel-iface-ports gold/tmb_pkg.sv gold/tmb_build_pkg.sv gold/tmb_ra_pkg.sv gold/tmb_stream_if.sv gold/tmb_seq_ctrl_if.sv gold/tmb_wrap_ctrl_if.sv gold/tmb_fail_ctrl_if.sv gold/tmb_ecc_ctrl_if.sv gold/tmb_fifo.sv gold/tmb_node_response.sv gold/tmb_node_decode.sv gold/tmb_node_readout.sv gold/tmb_node_ctrl.sv --top tmb_node_ctrl
 hierarchy -top tmb_node_ctrl
 proc
 flatten
 rename tmb_node_ctrl gold_controller
 design -stash gold
-read_slang --allow-toplevel-iface-ports gate/tmb_pkg.sv gate/tmb_build_pkg.sv gate/tmb_ra_pkg.sv gate/tmb_stream_if.sv gate/tmb_seq_ctrl_if.sv gate/tmb_wrap_ctrl_if.sv gate/tmb_fail_ctrl_if.sv gate/tmb_fifo.sv gate/tmb_node_response.sv gate/tmb_node_decode.sv gate/tmb_node_readout.sv gate/tmb_node_ctrl.sv --top tmb_node_ctrl
+read_slang --allow-toplevel-iface-ports gate/tmb_pkg.sv gate/tmb_build_pkg.sv gate/tmb_ra_pkg.sv gate/tmb_stream_if.sv gate/tmb_seq_ctrl_if.sv gate/tmb_wrap_ctrl_if.sv gate/tmb_fail_ctrl_if.sv gate/tmb_ecc_ctrl_if.sv gate/tmb_fifo.sv gate/tmb_node_response.sv gate/tmb_node_decode.sv gate/tmb_node_readout.sv gate/tmb_node_ctrl.sv --top tmb_node_ctrl
 hierarchy -top tmb_node_ctrl
 proc
 flatten
@@ -77,6 +77,7 @@ gold/tmb_stream_if.sv gold/rtl/if/tmb_stream_if.sv
 gold/tmb_seq_ctrl_if.sv gold/rtl/if/tmb_seq_ctrl_if.sv
 gold/tmb_wrap_ctrl_if.sv gold/rtl/if/tmb_wrap_ctrl_if.sv
 gold/tmb_fail_ctrl_if.sv gold/rtl/if/tmb_fail_ctrl_if.sv
+gold/tmb_ecc_ctrl_if.sv gold/rtl/if/tmb_ecc_ctrl_if.sv
 gold/tmb_fifo.sv gold/rtl/common/tmb_fifo.sv
 gold/tmb_node_response.sv gold/rtl/node/tmb_node_response.sv
 gold/tmb_node_decode.sv gold/rtl/node/tmb_node_decode.sv
@@ -89,6 +90,7 @@ gate/tmb_stream_if.sv gate/rtl/if/tmb_stream_if.sv
 gate/tmb_seq_ctrl_if.sv gate/rtl/if/tmb_seq_ctrl_if.sv
 gate/tmb_wrap_ctrl_if.sv gate/rtl/if/tmb_wrap_ctrl_if.sv
 gate/tmb_fail_ctrl_if.sv gate/rtl/if/tmb_fail_ctrl_if.sv
+gate/tmb_ecc_ctrl_if.sv gate/rtl/if/tmb_ecc_ctrl_if.sv
 gate/tmb_fifo.sv gate/rtl/common/tmb_fifo.sv
 gate/tmb_node_response.sv gate/rtl/node/tmb_node_response.sv
 gate/tmb_node_decode.sv gate/rtl/node/tmb_node_decode.sv
