@@ -49,7 +49,9 @@ int record_result(const Record& record, int word) {
 
 // Three runs of March C- in the ECC view: no fault, single faults (corrected, no fail) and a double
 // fault in one code word (fails). Each run takes at most 10N + 32 clocks from the START to DONE,
-// measured as for the other views, and its fail stream and ECC counts equal the model's.
+// measured as for the other views, and its fail stream and ECC counts equal the model's. The failing
+// run is in production mode, because in diagnosis mode records that the host has not yet read hold
+// fail FIFO slots, and the ECC view's longer compare then stalls the read-only last element.
 TMB_TEST(ecc_view_march_c, 3000000) {
   Session session(harness);
   ModelBridge& bridge = session.bridge;
@@ -90,7 +92,7 @@ TMB_TEST(ecc_view_march_c, 3000000) {
          inject(harness, node, false, "SA1 " + cell(rows[2], ecc_check_column(code_words - 1, 6)));
        },
        false},
-      {"a double fault", ecc_view(true, false, TMB_BG_SOLID),
+      {"a double fault", ecc_view(false, false, TMB_BG_SOLID),
        [&] {
          // Two data bits of one code word that hold the same background bit, both stuck at 0
          inject(harness, node, false, "SA0 " + cell(rows[3], ecc_data_column(64 * (code_words - 1) + 8)));
