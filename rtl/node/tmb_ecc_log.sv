@@ -342,7 +342,10 @@ module tmb_ecc_log
   end
 
   // READ SNAPSHOT
-  // Taken from the registers of the read's clock, so an entry moving in that clock is left out.
+  // Taken from the registers of the read's clock, so an entry moving in that clock is left out. The
+  // snapshot loads in every clock and only its valid bit follows the read. The read pulse comes late
+  // from the decode, and as a load enable of every entry register it missed the clock. The readout
+  // takes the snapshot in the clock after the read alone.
   logic [COUNT_BITS-1:0] entries_most;
   logic [COUNT_BITS-1:0] entries_returned;
 
@@ -372,7 +375,7 @@ module tmb_ecc_log
       ctrl.entries_left <= '0;
       ctrl.entries_returned <= '0;
       ctrl.entries <= '0;
-    end else if (ctrl.read) begin
+    end else begin
       ctrl.snapshot_settings <= settings;
       ctrl.corrected <= corrected[ctrl.read_slot];
       ctrl.uncorrectable <= uncorrectable[ctrl.read_slot];
