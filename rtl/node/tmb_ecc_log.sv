@@ -343,11 +343,13 @@ module tmb_ecc_log
 
   // READ SNAPSHOT
   // Taken from the registers of the read's clock, so an entry moving in that clock is left out. The
-  // snapshot loads in every clock and only its valid bit follows the read. The read pulse comes late
-  // from the decode, and as a load enable of every entry register it missed the clock. The readout
-  // takes the snapshot in the clock after the read alone.
+  // snapshot loads in every clock and only its valid bit follows the read, because the read pulse
+  // comes late from the decode. The readout takes the snapshot in the clock after the read alone.
+  // The entries are not copied. They are read from the log in that clock through the snapshot's head,
+  // since no returned entry can be written in the two clocks (a write lands beyond the entries left).
   logic [COUNT_BITS-1:0] entries_most;
   logic [COUNT_BITS-1:0] entries_returned;
+  logic [INDEX_BITS-1:0] snapshot_head;
 
   assign entries_most = (ctrl.read_request.max_entries == '0 ||
       COUNT_BITS'(ctrl.read_request.max_entries) > LOG_FULL) ? LOG_FULL :
@@ -374,7 +376,7 @@ module tmb_ecc_log
       ctrl.first_event <= '0;
       ctrl.entries_left <= '0;
       ctrl.entries_returned <= '0;
-      ctrl.entries <= '0;
+      snapshot_head <= '0;
     end else begin
       ctrl.snapshot_settings <= settings;
       ctrl.corrected <= corrected[ctrl.read_slot];
@@ -386,11 +388,13 @@ module tmb_ecc_log
       ctrl.first_event <= first_event[ctrl.read_slot];
       ctrl.entries_left <= entries_left;
       ctrl.entries_returned <= entries_returned;
-      for (int index = 0; index < ECC_LOG_DEPTH; index++) begin
-        ctrl.entries[index] <= (COUNT_BITS'(index) < entries_returned) ?
-            log_entry[read_head+INDEX_BITS'(index)] : '0;
-      end
+      snapshot_head <= read_head;
     end
+  end
+
+  for (genvar index = 0; index < ECC_LOG_DEPTH; index++) begin : g_snapshot_entry
+    assign ctrl.entries[index] = (COUNT_BITS'(index) < ctrl.entries_returned) ?
+        log_entry[snapshot_head+INDEX_BITS'(index)] : '0;
   end
 
   // ALARM

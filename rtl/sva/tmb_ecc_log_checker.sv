@@ -49,11 +49,12 @@ module tmb_ecc_log_checker
     input ecc_inject_t [SLOTS-1:0]                     inject,
 
     // SNAPSHOT AND ALARM
-    input logic                  snapshot_valid,
-    input logic [COUNT_BITS-1:0] entries_left,
-    input logic [COUNT_BITS-1:0] entries_returned,
-    input logic                  alarm,
-    input logic                  uncorrectable_seen
+    input logic                           snapshot_valid,
+    input logic       [   COUNT_BITS-1:0] entries_left,
+    input logic       [   COUNT_BITS-1:0] entries_returned,
+    input ecc_entry_t [ECC_LOG_DEPTH-1:0] entries,
+    input logic                           alarm,
+    input logic                           uncorrectable_seen
 );
 
   localparam logic [ECC_COUNT_BITS-1:0] COUNT_MAX = '1;
@@ -324,6 +325,22 @@ module tmb_ecc_log_checker
       snapshot_valid |-> entries_returned <= entries_left && entries_left <= LOG_FULL)
   else $error("ecc log: snapshot returns more entries than it holds");
 
+  // The returned entries are read from the log a clock after the read, so they must still hold what
+  // the log held at the read's new head in the read's clock.
+  ecc_entry_t [ECC_LOG_DEPTH-1:0] read_view;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < ECC_LOG_DEPTH; index++) begin
+      read_view[index] <= log_entry[head+INDEX_BITS'(removed)+INDEX_BITS'(index)];
+    end
+  end
+
+  for (genvar index = 0; index < ECC_LOG_DEPTH; index++) begin : g_snapshot_entry
+    assert property (@(posedge clk) disable iff (rst) snapshot_valid |->
+        entries[index] == ((COUNT_BITS'(index) < entries_returned) ? read_view[index] : '0))
+    else $error("ecc log: snapshot entry %0d differs from the log at the read", index);
+  end
+
   // ALARM
   logic alarm_expected;
   logic uncorrectable_expected;
@@ -387,6 +404,7 @@ bind tmb_ecc_log tmb_ecc_log_checker ecc_log_checker (
     .snapshot_valid    (ctrl.snapshot_valid),
     .entries_left      (ctrl.entries_left),
     .entries_returned  (ctrl.entries_returned),
+    .entries           (ctrl.entries),
     .alarm             (ctrl.alarm),
     .uncorrectable_seen(ctrl.uncorrectable_seen)
 );
