@@ -119,10 +119,10 @@ Node
 ----
 
 ``tmb_node`` groups one lane partition. It contains a router, ``tmb_node_ctrl``, ``tmb_fail_capture``,
-a ``tmb_ra_intake`` per array and one ``tmb_ra_search``, four array slices of ``tmb_march_seq`` and
-``tmb_mem_wrap``, and the scan unit ``tmb_scan_node``. The sideband to the root is
-registered once inside the node and once at the root in each direction, so every node sees a grant or a
-strobe on the same clock.
+the syndrome log ``tmb_ecc_log``, a ``tmb_ra_intake`` per array and one ``tmb_ra_search``, four array
+slices of ``tmb_march_seq`` and ``tmb_mem_wrap``, and the scan unit ``tmb_scan_node``. The sideband to
+the root is registered once inside the node and once at the root in each direction, so every node sees a
+grant or a strobe on the same clock.
 
 ``tmb_node_ctrl`` executes commands strictly in order. ``tmb_node_decode`` holds every command check, in
 the order state, parameters, budget. ``tmb_node_readout`` forms the words that status and scan reports
@@ -131,6 +131,20 @@ queue that sends it gap-free, because the router would otherwise stall passing t
 store is 16 element words in flops, shared by the four sequencers. A SCAN_READ answers from a copy of
 the scan report taken in its decode clock, as READ_STATUS answers from its snapshot, because an unload
 goes on updating the report while the response words are issued.
+
+SET_ECC, CLEAR_ECC and READ_ECC act on the syndrome log in their decode clock, the clock in which
+READ_STATUS takes its snapshot. The controller therefore drives the log's set, clear and read pulses
+straight from the decode result, with the slot mask and payload words 0 and 1, and not from the
+verdict registers. These pulses arrive late in their clock, so the log forms every next value from its
+own registers and the payload and lets a pulse select only at the end.
+
+READ_STATUS and READ_ECC share one response snapshot in ``tmb_node_readout``, because the controller
+answers one command at a time. READ_STATUS loads it in its decode clock. For READ_ECC the log keeps
+snapshot registers of its own, which load in every clock from the log's registers and the payload of
+that clock, with the acknowledge applied and the entries taken from the new head. Only their valid bit
+follows the read pulse. The readout copies them into the response snapshot in the execute clock, one
+clock after the decode, and the controller takes the response length (6 + 2n words for n entries) from
+the snapshot's entry count in that same clock, because the decode cannot know n.
 
 ``tmb_fail_capture`` has one ``tmb_fail_slot`` per array. Each holds an 8-record FIFO with two write
 ports (``tmb_fail_fifo``), so a raw-view read of row 0 or 1 can write its main and its spare-row record in
@@ -205,7 +219,10 @@ stage more. The event register loads one clock after the decode register, so a f
 event leaves L + 2 clocks after the read was presented. It is dropped when the repair register was
 written in any clock from the presentation to the clock its data left the decode register. The
 wrapper keeps those L + 2 clocks of repair writes and chain updates in a short shift register, and a
-core reset sets it, because the reset clears the repair register too.
+core reset sets it, because the reset clears the repair register too. Each functional read also
+carries the node's event enable of its presentation clock through the read stages to the decode
+register, and a read presented while the enable was low gives no event, whenever its data returns.
+The read stages and the carried enable have no reset, like the rest of the functional read path.
 
 The longest new paths are the functional write of an ECC array and the decode. A functional write
 goes from the port through a two-way select, the encoder (an XOR of 26 data bits per check bit), the
@@ -215,6 +232,182 @@ injection XOR and the final select. The decode runs from the RAM output or the l
 register through the spare-row select and the steering, then an XOR of 27 stored bits per syndrome
 bit, a compare of the 8-bit syndrome with each column's and one XOR per data bit, about 12 gate
 levels ahead of the decode register.
+
+We end the decode at a register and drive the functional outputs from it, because the decode behind
+the RAM's output delay leaves no room for the port's output delay in the same clock. The output delay
+then starts at a flop, and a functional read of an ECC array costs one clock over the array's latency.
+The ECC view compares from the same register for the same reason, rather than putting the compare's
+XOR stage behind the decoder, so its result leaves one clock later than in the other views.
+
+Syndrome log
+------------
+
+``tmb_ecc_log`` keeps the ECC state of one node. Its per-array logic is generated only for the slots
+that are ECC arrays, which is slot 2 in both builds, and the other slots are tied to zero. Each
+wrapper sends its events over ``tmb_ecc_if`` from the event register, and the log counts an event in
+the clock in which it arrives, provided the event enable is high in that clock.
+
+.. list-table:: Syndrome log ports
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - signals
+     - from, to
+     - timing
+   * - ``event_valid``, ``event_data``
+     - wrapper, log
+     - register, one clock after the decode register
+   * - ``inject_taken``
+     - wrapper, log
+     - the clock of the write that takes the setting
+   * - ``inject``
+     - log, wrapper
+     - setting register, zero while the core reset is asserted
+   * - ``events_enable``
+     - top, log and wrapper
+     - ``boot_done`` and not reset, of the current clock
+   * - ``set``, ``clear``, ``slots``, ``settings``, ``inject``
+     - controller, log
+     - decode clock, from the decode result and the payload
+   * - ``read``, ``read_slot``, ``read_request``
+     - controller, log
+     - decode clock, from the decode result and the payload
+   * - ``snapshot_valid`` and the READ_ECC snapshot
+     - log, controller
+     - registers, valid in the clock after the read
+   * - ``alarm``, ``uncorrectable_seen``
+     - log, controller and node outputs
+     - registers, one clock behind the counts
+
+.. list-table:: Syndrome log registers
+   :header-rows: 1
+   :widths: 30 12 20 14 24
+
+   * - register
+     - kept per
+     - bits
+     - core reset
+     - CLEAR_ECC
+   * - functional logging enable
+     - node
+     - 1
+     - 1
+     - kept
+   * - corrected-count threshold
+     - node
+     - 16
+     - 0
+     - kept
+   * - corrected and uncorrectable code words, events not logged
+     - ECC array
+     - 3 x 16, saturating
+     - 0
+     - zeroed
+   * - first-uncorrectable event
+     - ECC array
+     - valid bit and event
+     - 0
+     - zeroed
+   * - holding register
+     - ECC array
+     - full flag and event
+     - empty
+     - emptied
+   * - injection setting
+     - ECC array
+     - as SET_ECC word 1
+     - 0
+     - zeroed
+   * - log entries
+     - node
+     - 8 x (event number, slot, event)
+     - not reset
+     - not written
+   * - head, tail and entry count
+     - node
+     - 3, 3, 4
+     - 0
+     - head to tail, count 0
+   * - head number and next number
+     - node
+     - 16, 16
+     - 0
+     - head number to next number
+   * - round robin mask
+     - node
+     - one bit per slot
+     - all set
+     - kept
+   * - alarm and uncorrectable flag
+     - node
+     - 1, 1
+     - 0
+     - follow the counts
+   * - READ_ECC snapshot
+     - node
+     - valid bit, head words and 8 entries
+     - 0
+     - loads in every clock
+
+An event holds the logical row, the source, the spare-row flag and, per code word, its result and
+syndrome. It adds its corrected and its uncorrectable code words to the two counts, whether it is
+logged or not. The first event with an uncorrectable code word loads the first-uncorrectable register,
+which then holds until CLEAR_ECC. A test event, and a functional event while functional logging is
+enabled, is offered to its array's holding register. The register takes it when it is empty, when its
+event moves into the log in that clock, or when it is being cleared. Otherwise the event is dropped and
+counted as not logged. A functional event that finds logging disabled is not offered, and it is not
+counted as not logged.
+
+The log is an 8-entry FIFO in flops. In every clock in which some holding register is full and the
+log has room, one holding register moves into it. The pick is round robin. The slots after the one
+that moved last go first, lowest index first, and one array's events keep their order. The entry is
+stamped with the node's next number, which advances with every move and wraps at 65,536. The numbers
+in the log are therefore always consecutive, from the head number to the next number less one, and an
+acknowledge finds its entry by subtraction. A valid acknowledge whose distance from the head number is
+below the entry count removes the entries up to it and sets the head number one past it. A repeated,
+stale or future number falls outside that range and removes nothing.
+
+CLEAR_ECC empties the log by moving the head to the tail and the head number to the next number, so the
+event number runs on. It zeroes the counts, the first-uncorrectable register and the injection setting
+of each masked array and empties its holding register. An event of a masked array that arrives in the
+clock of the clear is kept. The holding register takes it in place of what it held, and the counts and
+the first-uncorrectable register start again from it. A holding register that moves in the clock of the
+clear enters the emptied log. A masked holding register that is granted in that clock does not move and
+takes no number, but its entry is still written past the tail, which keeps the clear off the write
+enables of the log.
+
+The injection setting of an ECC array is written by SET_ECC and goes straight to the wrapper. The
+wrapper reports every write that takes the setting, and a next-write setting turns its mode off at
+the end of that clock. SET_ECC wins over the disarm, so a setting written in the clock of a write that
+takes the old one-shot still stands afterwards. While the core reset is asserted the wrapper sees the
+setting as zero, because the register itself clears only at the end of the first reset clock.
+
+The alarm is a register formed from the count and threshold registers, one clock behind them. It is
+high while some ECC array has a nonzero uncorrectable count, or the threshold is nonzero and some
+corrected count is at or above it. A second register holds the uncorrectable part alone. READ_STATUS
+takes both directly into its snapshot (word 0 bits 9 and 10), and the node registers both once more
+towards the top. We keep the threshold compare on registers because the decode's pulses already reach
+the counts late in their clock.
+
+A READ_ECC is answered from the registers of its decode clock, so an entry that moves in that clock is
+left out of the response and stays in the log for the next read. The snapshot takes the chosen
+array's counts, first-uncorrectable register and injection setting, the node's settings and next
+number, the entry count left after the acknowledge, the number of entries returned (the smaller of
+that count and the requested maximum) and the entries from the new head, with zero past those
+returned. The read pulse missed the clock as the load enable of every entry register, which is why
+the snapshot loads in every clock.
+
+The top forms one event enable, high while ``boot_done`` is high and the core is out of reset, and
+sends it to every node's log, which passes it on to its ECC wrappers. A read presented in reset or
+during boot carries the low enable with it, and a read in flight across the start of a reset is
+caught by the wrapper's repair-change window and by the reset of the event register. Neither reaches
+the counts or the log. FUSE_BOOT leaves ``boot_done`` high, so events go on while it runs,
+and the repair-change window drops those of reads in flight across its chain update.
+
+``irq_ecc`` is a register of the OR of the nodes' registered alarms, so it follows the log's alarm by
+two clocks, and it falls the same way after a CLEAR_ECC has zeroed the counts. The top registers the
+OR of the nodes' uncorrectable flags beside it. Both enter the status word as bits 6 and 7 and cross
+to the TAP's STATUS register with the other bits.
 
 Root
 ----
