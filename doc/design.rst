@@ -245,7 +245,8 @@ Syndrome log
 ``tmb_ecc_log`` keeps the ECC state of one node. Its per-array logic is generated only for the slots
 that are ECC arrays, which is slot 2 in both builds, and the other slots are tied to zero. Each
 wrapper sends its events over ``tmb_ecc_if`` from the event register, and the log counts an event in
-the clock in which it arrives, provided the event enable is high in that clock.
+the clock in which it arrives, provided the event enable is high in that clock. The first four rows
+below are ``tmb_ecc_if``, one per array, and the others ``tmb_ecc_ctrl_if``.
 
 .. list-table:: Syndrome log ports
    :header-rows: 1
@@ -276,7 +277,7 @@ the clock in which it arrives, provided the event enable is high in that clock.
      - log, controller
      - registers, valid in the clock after the read
    * - ``alarm``, ``uncorrectable_seen``
-     - log, controller and node outputs
+     - log, controller and the node's output registers
      - registers, one clock behind the counts
 
 .. list-table:: Syndrome log registers
@@ -360,7 +361,8 @@ counted as not logged.
 
 The log is an 8-entry FIFO in flops. In every clock in which some holding register is full and the
 log has room, one holding register moves into it. The pick is round robin. The slots after the one
-that moved last go first, lowest index first, and one array's events keep their order. The entry is
+that moved last go first, lowest index first. An array has one holding register, so its events keep
+their order. The entry is
 stamped with the node's next number, which advances with every move and wraps at 65,536. The numbers
 in the log are therefore always consecutive, from the head number to the next number less one, and an
 acknowledge finds its entry by subtraction. A valid acknowledge whose distance from the head number is
