@@ -153,6 +153,13 @@ and already net of every reservation, and a passing compare returns its slot. In
 is reserved and records beyond the room are counted and dropped. The slot also keeps the counters, the
 sticky column map and the data breakpoint compare, and raises the halt for stop on fail.
 
+In the ECC view the compare takes the corrected data bits and masks the syndrome to the D data
+columns, and an uncorrectable code word fails the read even when its data bits match. The slot of an
+ECC array stores each code word's result and syndrome beside the main record, zero outside the ECC
+view. The raw-view spare-row record never carries them, because the ECC view has none. The code word
+syndromes are ORed into the last record word, which holds syndrome bits 128 and up in the other views
+and is zero there in the ECC view, since the data syndrome ends below bit 128.
+
 The FIFO's count and pointers move in the clock of the push, but the records are written one clock
 later from a write stage. The stage holds both records and a registered enable and select for each of
 the eight words, so the compare's fail flag ends at a few flops instead of driving the write enables of
