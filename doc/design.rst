@@ -141,8 +141,8 @@ own registers and the payload and lets a pulse select only at the end.
 READ_STATUS and READ_ECC share one response snapshot in ``tmb_node_readout``, because the controller
 answers one command at a time. READ_STATUS loads it in its decode clock. For READ_ECC the log keeps
 snapshot registers of its own, which load in every clock from the log's registers and the payload of
-that clock, with the acknowledge applied and the entries taken from the new head. Only their valid bit
-follows the read pulse. The readout copies them into the response snapshot in the execute clock, one
+that clock, with the acknowledge applied and the new head kept. Only their valid bit follows the read
+pulse. The readout copies them into the response snapshot in the execute clock, one
 clock after the decode, and the controller takes the response length (6 + 2n words for n entries) from
 the snapshot's entry count in that same clock, because the decode cannot know n.
 
@@ -353,7 +353,7 @@ below are ``tmb_ecc_if``, one per array, and the others ``tmb_ecc_ctrl_if``.
      - follow the counts
    * - READ_ECC snapshot
      - node
-     - valid bit, head words and 8 entries
+     - valid bit, head words and the new head
      - 0
      - loads in every clock
 
@@ -402,9 +402,13 @@ A READ_ECC is answered from the registers of its decode clock, so an entry that 
 left out of the response and stays in the log for the next read. The snapshot takes the chosen
 array's counts, first-uncorrectable register and injection setting, the node's settings and next
 number, the entry count left after the acknowledge, the number of entries returned (the smaller of
-that count and the requested maximum) and the entries from the new head, with zero past those
-returned. The read pulse missed the clock as the load enable of every entry register, which is why
-the snapshot loads in every clock.
+that count and the requested maximum) and the new head. The entries are not copied. In the clock
+after the read the log presents them straight from its storage through the snapshot's head, with
+zero past those returned, and the readout takes them then. No returned entry can be written in those
+two clocks, because a write lands beyond the entries left, and the log's checker compares the
+presented entries with what the log held at the read. The read pulse missed the clock as the load
+enable of every snapshot register, and the entry copy was the longest path of the node after that,
+which is why the snapshot loads in every clock and holds no entries.
 
 The top forms one event enable, high while ``boot_done`` is high and the core is out of reset, and
 sends it to every node's log, which passes it on to its ECC wrappers. A read presented in reset or

@@ -23,8 +23,6 @@ The ECC addition is built as the specification states, and these points are open
   across a repair command under the new register, places the window of reads without an event one clock
   short of the specification's, and gives an event to a read presented before a core reset and none to
   the read in the first clock with ``boot_done`` high.
-- ``ecc_view_march_c`` (large build) fails for its double-fault case, which took 41,672 clocks against
-  10N+32 = 40,992. The fault-free ECC-view run is within the budget.
 - Not run on the ECC RTL: ``make pnr``, ``make gate-small``, ``make test-top-long``, ``make coverage-long``,
   ``make formal-long``, ``make sim-checkers``, the mutant stage and a whole ``.ci/run``. The new draw of
   mutants over the changed lines has not been made. The CI list of both builds ran with the four
