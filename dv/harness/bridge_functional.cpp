@@ -54,6 +54,24 @@ static bool near_reset(uint64_t from, uint64_t to, uint64_t reset_low, uint64_t 
   return to + 2 >= reset_low && from <= end;
 }
 
+// A read presented from the first clock of a core reset until boot_done is high gives no event, and
+// neither does one presented earlier whose data appears in the reset. The reset is seen here at the
+// cycle it has begun, so every read still finishing then is one of them.
+bool ModelBridge::reset_event_free(const FunctionalRead& read) const {
+  if (!reset_seen_ || read.due < reset_start_cycle_) return false;
+  const bool booted = boot_done_cycle_ > reset_low_cycle_;
+  return !booted || read.presented <= boot_done_cycle_;
+}
+
+bool ModelBridge::window_reads_open(int node) const {
+  for (int slot = 0; slot < build_.slots; slot++) {
+    for (const Staged& staged : staged_.at(static_cast<size_t>(node * build_.slots + slot))) {
+      if (staged.window) return true;
+    }
+  }
+  return false;
+}
+
 // EDGES
 void ModelBridge::before_edge() {
   for (int index = 0; index < build_.arrays(); index++) {
@@ -74,6 +92,8 @@ void ModelBridge::after_edge() {
     if (reset_low_cycle_ + 1 != cycle) {
       for (auto& tracker : trackers_) tracker->reset();
       for (auto& queue : staged_) queue.clear();
+      reset_start_cycle_ = cycle;
+      reset_seen_ = true;
     }
     reset_low_cycle_ = cycle;
   }
@@ -294,6 +314,8 @@ void ModelBridge::finish_read(int index, FunctionalRead& read) {
     found = access != nullptr;
     return found ? row_bits(access->read_data, desc.width + 2) : Bits{};
   };
+  // A change queued after the read was taken can still fall within it
+  read.uncertain = read.uncertain || repair_open(index, read.presented, read.due);
   const RepairRegister repair = repair_at(index);
   bool found = false;
   read.physical = fetched(repair, read.spare_hit, found);
@@ -327,7 +349,7 @@ void ModelBridge::finish_read(int index, FunctionalRead& read) {
   } else if (!read.active_at_due) {
     shown_[index].reset();
   }
-  if (!desc.ecc || read.near_reset) return;
+  if (!desc.ecc || reset_event_free(read)) return;
 
   // Events, in read order behind any repair window still open
   const uint32_t row = read.row;
@@ -385,7 +407,8 @@ void ModelBridge::place_staged(int index, uint64_t cycle) {
       bool fit = true;
       for (size_t i = 0; i < end && fit; i++) {
         const FunctionalRead& read = queue[i].read;
-        if (change >= read.presented && change <= read.due) continue;
+        // A change from the clock the read is presented to the one its data appears at the port
+        if (change >= read.presented && change <= read.due + 1) continue;
         const bool after = change < read.presented;
         const bool have = after ? read.have_physical : read.have_previous;
         const FunctionalResult& want = after ? read.result : read.previous;
@@ -562,7 +585,8 @@ void ModelBridge::check_irq() {
   bool some_high = false;
   bool alarm = false;
   for (const auto& tracker : trackers_) {
-    const bool known = tracker->settled() && tracker->settled_since() + kAlarmDelay <= cycle;
+    const bool known = tracker->settled() && !window_reads_open(tracker->node()) &&
+                       tracker->settled_since() + kAlarmDelay <= cycle;
     if (!known) {
       all_known = false;
       continue;
@@ -585,7 +609,9 @@ std::optional<uint32_t> ModelBridge::tap_status_ecc_bits(uint64_t since) const {
   bool alarm = false;
   bool uncorrectable = false;
   for (const auto& tracker : trackers_) {
-    if (!tracker->settled() || tracker->settled_since() + kAlarmDelay > since) return std::nullopt;
+    if (!tracker->settled() || window_reads_open(tracker->node()) || tracker->settled_since() + kAlarmDelay > since) {
+      return std::nullopt;
+    }
     alarm = alarm || tracker->state().alarm();
     uncorrectable = uncorrectable || tracker->state().any_uncorrectable();
   }

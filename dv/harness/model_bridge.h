@@ -124,7 +124,7 @@ struct FunctionalRead {
   bool have_previous = false;
   bool previous_spare = false;
   bool uncertain = false;     // a repair window overlaps it
-  bool near_reset = false;    // within a core reset or boot: no event, data not checked
+  bool near_reset = false;    // near a core reset or boot: data not checked
   bool near_active = false;   // data zeroed by test_active: its event is left open
   bool active_at_due = false;
   FunctionalResult seen;      // what the port showed when the data was due
@@ -240,7 +240,8 @@ class ModelBridge {
 
   // ECC STATE
   EccTracker& ecc(int node) { return *trackers_.at(node); }
-  bool ecc_settled(int node) const { return trackers_.at(node)->settled(); }
+  // Settled, with no read across a repair change still waiting to be placed
+  bool ecc_settled(int node) const { return trackers_.at(node)->settled() && !window_reads_open(node); }
   // The node's ECC state once settled; otherwise one of the states that timing still allows
   const EccNodeState& ecc_state(int node) const { return trackers_.at(node)->state(); }
   // STATUS bits 7:6 (ECC alarm, uncorrectable count) that a TAP capture must show when every node's
@@ -362,10 +363,14 @@ class ModelBridge {
     EccItem item;
   };
   std::vector<std::deque<Staged>> staged_;
+  bool window_reads_open(int node) const;
+  bool reset_event_free(const FunctionalRead& read) const;
   std::vector<RepairRegister> repair_before_reset_;
   std::vector<std::unique_ptr<EccTracker>> trackers_;
   FunctionalStats functional_stats_;
   uint64_t reset_low_cycle_ = 0;   // latest cycle rst_n was low
+  uint64_t reset_start_cycle_ = 0;  // first cycle rst_n was low in the latest core reset
+  bool reset_seen_ = false;
   uint64_t boot_done_cycle_ = 0;   // first cycle boot_done was seen high after it
   std::vector<bool> irq_history_;
 };

@@ -272,6 +272,20 @@ void EccTracker::advance(uint64_t now) {
 }
 
 // COMMANDS
+namespace {
+
+// An item that can be the one event in a holding register of the masked arrays
+bool emptied(const EccItem& item, uint32_t mask) {
+  bool single = false;
+  for (const std::vector<EccEvent>& alternative : item.alternatives) {
+    if (alternative.size() > 1) return false;
+    if (alternative.size() == 1 && (mask & (1u << alternative.front().slot))) single = true;
+  }
+  return single;
+}
+
+}  // namespace
+
 bool EccTracker::resolve_front() {
   const EccCommand command = commands_.front();
   commands_.erase(commands_.begin());
@@ -390,23 +404,34 @@ bool EccTracker::resolve_front() {
       continue;
     }
 
+    auto place = [&](Hypothesis branch) {
+      bool alive = true;
+      while (alive && branch.write_position < write_forced) {
+        alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
+        branch.write_position++;
+      }
+      while (alive) {
+        act(branch, next, checked);
+        if (checked && unchecked.size() < limit) act(branch, unchecked, false);
+        if (branch.write_position >= write_allowed) break;
+        alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
+        branch.write_position++;
+      }
+    };
     for (uint64_t event_position = event_forced;; event_position++) {
-      for (const Hypothesis& start : partial) {
-        Hypothesis branch = start;
-        bool alive = true;
-        while (alive && branch.write_position < write_forced) {
-          alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
-          branch.write_position++;
-        }
-        while (alive) {
-          act(branch, next, checked);
-          if (checked && unchecked.size() < limit) act(branch, unchecked, false);
-          if (branch.write_position >= write_allowed) break;
-          alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
-          branch.write_position++;
+      for (const Hypothesis& start : partial) place(start);
+      if (event_position >= event_allowed) break;
+
+      // CLEAR_ECC empties a holding register whose event waits there in its decode clock. That event
+      // is neither counted nor logged and takes no number. One event of a masked array at the split
+      // can be that one.
+      if (opcode == TMB_OP_CLEAR_ECC && emptied(events_[event_position - event_base_], mask)) {
+        for (const Hypothesis& start : partial) {
+          Hypothesis skipped = start;
+          skipped.event_position = event_position + 1;
+          place(skipped);
         }
       }
-      if (event_position >= event_allowed) break;
       std::vector<Hypothesis> advanced;
       for (const Hypothesis& start : partial) apply_events(advanced, start, event_position + 1);
       partial.swap(advanced);
