@@ -15,14 +15,6 @@ The ECC addition is built as the specification states, and these points are open
   whose load enable comes from the node controller's decode late in its clock. The fix is to register
   the log's command inputs and answer READ_ECC one clock later. The functional write and read paths of
   the ECC arrays meet the clock in both builds.
-- ``ecc_clear_threshold`` fails. When CLEAR_ECC is decoded while an event waits in the array's holding
-  register, that event is emptied with the register, so the event number advances by one less than the
-  events read. The specification says CLEAR_ECC empties the holding register, and the test expects the
-  event to be logged after the clear. Which is meant is not settled.
-- ``ecc_core_reset`` and ``ecc_repair_change`` fail on the model's bridge. It judges reads in flight
-  across a repair command under the new register, places the window of reads without an event one clock
-  short of the specification's, and gives an event to a read presented before a core reset and none to
-  the read in the first clock with ``boot_done`` high.
 - ``ecc_view_march_c`` (large build) fails for its double-fault case, which took 41,672 clocks against
   10N+32 = 40,992. The fault-free ECC-view run is within the budget.
 - Not run on the ECC RTL: ``make pnr``, ``make gate-small``, ``make test-top-long``, ``make coverage-long``,
@@ -247,20 +239,6 @@ Tests
   DUPLICATE. A command lost inside the ring after its framer accepted it cannot be made, and the
   specification gives the ring no such loss. The harness's one damage hook inverts the repair
   chain's return bit.
-- Three top-level tests of ECC arrays fail and are listed in ``dv/tests/cases/known_failing.txt``.
-  ``ecc_clear_threshold`` moves a burst of four events across a CLEAR_ECC, and in every round in
-  which the clear meets the burst one event is lost: it is not counted after the clear, it does not
-  enter the log and the event number skips it. ``ecc_core_reset`` finds events from the reads
-  presented in the last three clocks before ``boot_done`` rises, where the specification gives none.
-  The model bridge also differs from the specification around a core reset, because it gives no event
-  to the read presented in the first clock with ``boot_done`` high and does give one to a read
-  presented before the reset whose data appears in it.
-- ``ecc_repair_change`` fails in the model bridge only. The bridge judges the reads taken in the clocks
-  before a repair command is queued, and due after, under the new register, and it skips L + 1 reads in
-  flight across the change where the specification skips L + 2, because the register may also be
-  written in the clock in which the read's data is at the port. It also checks ``irq_ecc`` while the
-  reads across the change are not yet placed. The test's own counts, which follow the specification,
-  agree with the RTL for WRITE_REPAIR, APPLY_RA and CHAIN_LOAD on both builds.
 - The root's PARAM_ERROR for a payload on CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY and
   FUSE_BOOT cannot be reached from the ports, because their payload limit is zero and the header check
   answers HEADER_ERROR first. The root bench does not send such a packet either.

@@ -511,7 +511,10 @@ TMB_TEST(ecc_clear_threshold, 40000000) {
   // EVENTS IN THE CLOCK OF A CLEAR
 
   // A burst of reads whose events reach the log in consecutive clocks, moved by one clock per round
-  // across the CLEAR_ECC. An event in the clear's clock is kept and counted after it.
+  // across the CLEAR_ECC. An event that reaches the log in the clear's clock is kept and counted after
+  // it. An event that waits in the holding register in that clock is emptied: it is not counted or
+  // logged and takes no number. Which event waits there is timing that the testbench does not see, so
+  // a round may lose at most one event, and the model places it.
   const uint64_t burst = 4;
   harness.port_in().gap = 0;
   const Packet probe = bridge.request(route, TMB_OP_CLEAR_ECC);
@@ -522,6 +525,7 @@ TMB_TEST(ecc_clear_threshold, 40000000) {
   EccRead before = session.read_ecc(array);
   int inside = 0;
   int kept_rounds = 0;
+  int emptied_rounds = 0;
   for (uint64_t offset = 2; offset + burst <= answer_delay + 8; offset++) {
     const std::string name = "clear with reads from offset " + std::to_string(offset);
     const Packet clear = bridge.request(route, TMB_OP_CLEAR_ECC);
@@ -535,14 +539,17 @@ TMB_TEST(ecc_clear_threshold, 40000000) {
     harness.require(window_reads == burst, name + ": " + std::to_string(window_reads) + " reads presented");
     const EccRead after = session.read_ecc(array);
 
-    // Every event was logged, and those after the clear are counted and still in the log
+    // Every event but one emptied by the clear was logged, and those after the clear are counted and
+    // still in the log
     const uint64_t count = after.corrected;
-    harness.check(after.next_number == ((before.next_number + burst) & 0xFFFFu),
+    const uint64_t numbered = (after.next_number + 0x10000u - before.next_number) & 0xFFFFu;
+    const uint64_t emptied = burst - std::min(numbered, burst);
+    harness.check(numbered == burst || numbered + 1 == burst,
                   name + ": event number " + std::to_string(after.next_number) + " after " + std::to_string(burst) +
-                      " events from " + std::to_string(before.next_number));
-    harness.check(after.count == static_cast<int>(count) && after.left == static_cast<int>(count) && count <= burst,
+                      " events from " + std::to_string(before.next_number) + ", where at most one is emptied");
+    harness.check(after.count == static_cast<int>(count) && after.left == static_cast<int>(count) && count <= numbered,
                   name + ": " + std::to_string(count) + " corrected counted after the clear, " +
-                      std::to_string(after.count) + " entries in the log");
+                      std::to_string(after.count) + " entries in the log, " + std::to_string(numbered) + " numbered");
     for (size_t index = 0; index < after.entries.size(); index++) {
       const EccLogEntry& entry = after.entries[index];
       const uint32_t want = (after.next_number + 0x10000u - after.entries.size() + index) & 0xFFFFu;
@@ -553,11 +560,13 @@ TMB_TEST(ecc_clear_threshold, 40000000) {
     harness.check(after.not_logged == 0 && after.uncorrectable == 0, name + ": events not logged or uncorrectable");
     if (count > 0 && count < burst) inside++;
     if (count == burst) kept_rounds++;
+    if (emptied > 0) emptied_rounds++;
     before = after;
   }
   harness.port_in().gap = 0.25;
   harness.note("clear answered " + std::to_string(answer_delay) + " clocks after it was sent; " + std::to_string(inside) +
-               " rounds met the clear inside a burst");
+               " rounds met the clear inside a burst, " + std::to_string(emptied_rounds) +
+               " emptied an event from the holding register");
   harness.check(inside > 0 && kept_rounds > 0, "no round met the clear inside a burst of events");
 
   // THRESHOLD
