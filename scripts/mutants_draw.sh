@@ -10,6 +10,8 @@ seed=${MUTANT_SEED:-tetrad-mbist}
 folders=${MUTANT_FOLDERS:-}
 # When set, only lines added or changed since this commit are drawn
 since=${MUTANT_SINCE:-}
+# Line ranges left out of the draw, as file:first-last separated by spaces
+exclude=${MUTANT_EXCLUDE:-}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -62,17 +64,29 @@ test_of() {
   esac
 }
 
-# Candidate lines: logic statements holding an operator, outside declarations and comments
+# Candidate lines: logic statements holding an operator, outside declarations and comments. Generate
+# loop headers and elaboration checks (a condition whose $error or $fatal follows within two lines)
+# are left out, because their mutants index past an array or raise the check, and so never build.
 git ls-files 'rtl/*.sv' | grep -v -E '^rtl/(pkg|if|sva|top)/' | while read -r file; do
   if [ -n "$folders" ]; then
     folder=${file#rtl/}
     [[ " $folders " == *" ${folder%%/*} "* ]] || continue
   fi
-  grep -n -E "( == | != | && | \|\| |1'b[01]|if \(| - 1| \+ 1| < | > )" "$file" |
-    grep -v -E '^[0-9]+:\s*(//|logic|input|output|localparam|parameter|assert|typedef|\.)' |
+  awk '{ text[NR] = $0 } END {
+    for (n = 1; n <= NR; n++) if (text[n + 1] text[n + 2] !~ /\$(error|fatal)/) print n ":" text[n]
+  }' "$file" |
+    grep -E "( == | != | && | \|\| |1'b[01]|if \(| - 1| \+ 1| < | > )" |
+    grep -v -E '^[0-9]+:\s*(//|logic|input|output|localparam|parameter|assert|typedef|\.|for \(genvar)' |
     grep -v -E '\$(error|fatal|display)' |
     sed "s|^|$file:|" || true
 done >"$work/candidates"
+
+for range in $exclude; do
+  awk -F: -v file="${range%%:*}" -v span="${range#*:}" '
+    BEGIN { split(span, bound, "-") }
+    !($1 == file && $2 >= bound[1] + 0 && $2 <= bound[2] + 0)' "$work/candidates" >"$work/candidates.kept"
+  mv "$work/candidates.kept" "$work/candidates"
+done
 
 if [ -n "$since" ]; then
   # Line numbers of the added side of every hunk, as file:line
