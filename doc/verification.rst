@@ -509,9 +509,15 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults on lines drawn with shuf by
 ``scripts/mutants_draw.sh``, half in control logic, each with the old and new text and the test that
-must catch it. Rows were drawn in two sets, the second across the redundancy analysis, repair chain,
+must catch it. Rows were drawn in three sets, the second across the redundancy analysis, repair chain,
 fuse port, scan unit, ring router, wrapper and fail capture, and each set was committed before its
-first run.
+first run. The third set (M53 to M60) covers only the lines that the ECC addition added or changed.
+It was drawn with ``MUTANT_SINCE`` set to the last commit before that addition and ``MUTANT_EXCLUDE``
+leaving out the read snapshot of the syndrome log, whose lines may still change.
+
+The drawer leaves out generate loop headers and elaboration checks (a condition followed within two
+lines by ``$error`` or ``$fatal``). Their mutants index past an array or raise the check, so they never
+build, and the waiver table is already full with two rows of that kind (M51 and M52).
 
 A row's test is one case on one seed, written ``BENCH:BUILD:CASE:SEED``. It is either a case of a
 unit bench (the RA bench takes its number of fault maps as the case) or one top-level test in the
@@ -744,6 +750,39 @@ its outcome and processor time, and the number killed, proved equivalent, waived
      - fabric
      - ``router:small:latency:1``
      - waived
+   * - M53
+     - array
+     - ``top:small:ecc_write_read_next_clock:1``
+     - killed, checker: tmb_mem_wrap: compare result without a read
+   * - M54
+     - node
+     - ``top:small:ecc_log_overflow:1``
+     - killed, no placement of the ECC events, writes and commands explains the response to READ_ECC
+   * - M55
+     - node
+     - ``top:small:ecc_write_read_next_clock:1``
+     - killed, checker: ecc log: slot 2 corrected count differs
+   * - M56
+     - array
+     - ``top:small:ecc_view_run:1``
+     - killed, READ_FAIL of array 2 record 0 has row 0 and check syndrome 0x4e, the model row 331 and
+       syndrome 0x9f
+   * - M57
+     - array
+     - ``top:small:ecc_write_read_next_clock:1``
+     - killed, checker: tmb_mem_wrap: syndrome event without a nonzero syndrome
+   * - M58
+     - node
+     - ``top:small:ecc_write_read_next_clock:1``
+     - killed, checker: ecc log: pointers and count out of step
+   * - M59
+     - array
+     - ``top:small:ecc_write_read_next_clock:1``
+     - killed, checker: tmb_mem_wrap: ECC view, event, injection or flag on an array without ECC
+   * - M60
+     - node
+     - ``top:small:ecc_log_overflow:1``
+     - killed, no placement of the ECC events, writes and commands explains the response to READ_ECC
 
 - Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
   anything reads it.
@@ -766,6 +805,13 @@ unit benches. The top-level tests of ``make test COVERAGE=1`` ran on the same co
 for the unit-bench rows. Each row spends about 6 s on its copy and elaboration. A row on a top-level
 test takes 37 to 88 s in all, and a unit-bench row 11 to 60 s, except M29 (219 s) on the slice
 bench. This is within the 1,800 s we aim at for the stage.
+
+The third set was run alone with ``MUTANT_JOBS=2`` while other builds shared the machine. Its 8 rows
+gave 8 killed, in 102 s of wall time, each row taking 33 to 42 s of processor time. Its killing tests
+were chosen as above, from the small build's ECC tests that pass on the unmutated design, cheapest
+first. M59 sets the sequencer's ECC-view flag in reset. It looked equivalent on reading, since the
+flag is loaded at every start before a test operation uses it, but the wrapper's checker on arrays
+without ECC refuses the flag from the first clock after reset.
 
 Continuous integration
 ----------------------
