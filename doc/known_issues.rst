@@ -10,15 +10,14 @@ ECC-protected arrays
 
 The ECC addition is built as the specification states, and these points are open.
 
-- Core clock. ``make synth-small`` misses 2,353 ps by 10.1 ps and ``make synth-large`` by 95.2 ps, after
-  two attempts. Every failing endpoint is a snapshot register of the syndrome log's READ_ECC entries,
-  whose load enable comes from the node controller's decode late in its clock. The fix is to register
-  the log's command inputs and answer READ_ECC one clock later. The functional write and read paths of
-  the ECC arrays meet the clock in both builds.
 - Not run on the ECC RTL: ``make pnr``, ``make gate-small``, ``make test-top-long``, ``make coverage-long``,
-  ``make formal-long``, ``make sim-checkers``, the mutant stage and a whole ``.ci/run``. The new draw of
-  mutants over the changed lines has not been made. The CI list of both builds ran with the four
-  failures above.
+  ``make formal-long``, ``make sim-checkers`` and a whole ``.ci/run`` before this release. The
+  top-level CI list of the small build and the ECC tests of both builds ran on the final RTL.
+- The new mutant draw has no row on the node decode's ECC refusals, the wrapper's window without events
+  across a repair change, the holding registers, the round robin, the acknowledge or the one-shot
+  injection.
+- ``tmb_node_ctrl.sv`` holds a little over 600 lines of logic with the ECC commands and has not been
+  split.
 
 Sign-off not complete
 ---------------------

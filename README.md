@@ -148,7 +148,7 @@ with no recorded figure says so.
 
 | result | target | measured | make target |
 |---|---|---|---|
-| core clock, synthesis of both builds at full size, slow corner | 425 MHz (2,353 ps), no negative setup slack | missed with the ECC arrays (listed): worst setup slack -10.1 ps in the small build and -95.2 ps in the large build, every failing endpoint in the READ_ECC snapshot of the syndrome log. Before the ECC addition +80.8 ps and +167.7 ps | `make synth-small`, `make synth-large` |
+| core clock, synthesis of both builds at full size, slow corner | 425 MHz (2,353 ps), no negative setup slack | met: worst setup slack +193.2 ps in the small build and +85.1 ps in the large build, with the ECC arrays | `make synth-small`, `make synth-large` |
 | layout of the small build whole (RTL before the ECC addition), `clk` at 2,353 ps and `tck` at 20,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, a minimum and maximum delay on every port, routed netlist equal to the RTL | met. 0 of 525,263 nets unrouted, 0 DRC violations, setup +756.80 ps (slow) and +1,367.38 ps (fast), hold +34.47 ps (slow) and +17.62 ps (fast), no port without both delays, synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
 | synthesized netlist of the small build (RTL before the ECC addition) | one top-level test passes, every control output known after reset from X | met. `smoke` and `diag_full_rate` pass, and the netlist leaves reset from X with every control output known and finishes boot. The large build's netlist has not been simulated | `make gate-small` |
 | March C- on the 4,096-word array, large build | 10N plus at most 32 cycles from START to DONE, in both views | met. 10N+29 (40,989 cycles from the START's last word entering the port to `irq_done`) in the raw view in diagnosis mode and the repaired view in production mode | `make test` (`march_c_budget`) |
