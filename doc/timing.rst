@@ -449,21 +449,22 @@ Layout
 
 We lay out the small build whole, from the same constraints and one flow configuration
 (``syn/config.mk``), with ``make pnr``. The small build is the reduced size of the design: it holds
-every unit and the slot whose array is built from ``fakeram7_2048x39`` macros, and its netlist has
-497,411 cells, 119,559 of them registers, and 8 macros. Setup is signed off at the slow corner
-(``WC``) and hold at the fast one (``BC``), and both are checked at both corners on the routed,
-extracted layout. The floorplan starts at 40% utilization, and hold is repaired to a margin of 20 ps
-(``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are described with the
-tools.
+every unit and the slot whose array is built from ``fakeram7_2048x39`` macros. Setup is signed off at
+the slow corner (``WC``) and hold at the fast one (``BC``), and both are checked at both corners on
+the routed, extracted layout. The floorplan starts at 40% utilization, and hold is repaired to a
+margin of 20 ps (``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are
+described with the tools.
 
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make pnr`` as one command on 4 cores (``PNR_CORES=4``) of a
-shared machine, on the RTL before the house-style renames, whose synthesis gives the same figures (see
-the known issues). In one build folder it ran synthesis, the layout to ``finish`` with the GDS merge,
-the report, and then the two jobs of equivalence, one after the other. The timing figures come
-from the final report on the extracted parasitics.
+The figures below come from one run of ``make pnr`` as one command on 3 cores (the default
+``PNR_CORES``), in a clean clone of the current RTL with the ECC arrays. It shared an 8-core machine
+with a run of the long list of formal proofs on three other cores, at a load of at most about 7. In
+one build folder it ran synthesis, the layout to ``finish`` with the GDS merge, the report, and then
+the two jobs of equivalence, one after the other. The synthesized netlist has 517,505 cells, 123,621
+of them registers, and 8 macros. The timing figures come from the final report on the extracted
+parasitics.
 
 .. list-table:: Small build after routing
    :header-rows: 1
@@ -472,31 +473,31 @@ from the final report on the extracted parasitics.
      - value
      - target
    * - instances, fill and tap cells included
-     - 1,361,391
+     - 1,416,360
      - 
    * - cell area, fill excluded
-     - 101,288.0 um²
+     - 104,242 um²
      - 
    * - utilization
      - 41.4%
      - 
    * - worst setup slack at ``WC``
-     - +756.80 ps
+     - +751.25 ps
      - no negative slack
    * - worst hold slack at ``WC``
-     - +34.47 ps
+     - +34.43 ps
      - no negative slack
    * - worst setup slack at ``BC``
-     - +1,367.38 ps
+     - +1,321.00 ps
      - no negative slack
    * - worst hold slack at ``BC``
-     - +17.62 ps
+     - +17.56 ps
      - no negative slack
    * - router DRC violations
      - 0
      - 0
    * - unrouted nets
-     - 0 of 525,263
+     - 0 of 547,240
      - 0
    * - ports without a minimum or maximum delay, untimed endpoints
      - 0
@@ -508,14 +509,16 @@ from the final report on the extracted parasitics.
      - proved
      - proved
 
-The worst setup endpoint at ``WC`` is ``tap_framer.crc[19]``, the endpoint that is also the worst of
-the small build in synthesis. At ``BC`` it is ``read_data[8]`` of the main RAM of node 3, slot 1, from
-the input ``func_read_addr[160]``. The worst hold endpoint at ``WC`` is ``scan.step_out[5]`` of node
-1, from the input ``scan_out[13]``, and at ``BC`` it is ``readout.status_snapshot[454]`` of node 1.
-The tree of ``clk`` has 119,144 sinks. After routing its rising edge reaches the registers and macros
-301.2 to 554.5 ps after the clock port at ``WC`` and 181.6 to 328.4 ps at ``BC``. The reference pin of
-the core port delays sits at 498.8 to 527.5 ps at ``WC`` and 297.3 to 313.5 ps at ``BC``, in the
-upper half of that range.
+The worst setup endpoint at ``WC`` is ``parallel_framer.crc[18]``. The worst endpoint of the netlist
+in synthesis, ``repair_ctrl.word_index[1]`` (193.2 ps in the unit table), keeps 821.13 ps after
+routing. At ``BC`` the worst setup endpoint is bit 34 of the write data of a macro of the main RAM of
+node 1, slot 2, from the input ``func_write_data[921]``. The worst hold endpoint at ``WC`` is
+``scan.step_out[3]`` of node 2, from the input ``scan_out[19]``. At ``BC`` it is
+``tap_bridge.snapshot[1]`` on ``tck``, and on ``clk`` it is a register of the fail FIFO's second
+stage in node 3 (+17.57 ps). The tree of ``clk`` has 123,204 sinks. After routing its rising edge
+reaches the registers and macros 315.5 to 507.2 ps after the clock port at ``WC`` and 195.4 to
+310.7 ps at ``BC``. The reference pin of the core port delays sits at 453.6 to 490.6 ps at ``WC`` and
+274.1 to 296.8 ps at ``BC``, in the upper half of that range.
 
 .. list-table:: Worst core port paths after routing (ps)
    :header-rows: 1
@@ -524,29 +527,29 @@ upper half of that range.
      - ``WC``
      - ``BC``
    * - input setup
-     - +867.41
-     - +1,367.38
+     - +810.14
+     - +1,321.00
    * - input hold
-     - +34.47
-     - +32.76
+     - +34.43
+     - +25.34
    * - output setup
-     - +1,015.34
-     - +1,447.65
+     - +1,084.98
+     - +1,487.90
    * - output hold
-     - +103.29
-     - +30.83
+     - +90.73
+     - +28.73
 
-After the clock tree, 838 endpoints were short of the hold margin (worst -37.3 ps), and the repair
-inserted 1,412 hold buffers there and 777 after global routing. No endpoint missed setup at either
-repair, with 777.7 ps to spare after the clock tree and 767.4 ps after global routing.
+After the clock tree, 726 endpoints were short of the hold margin (worst -16.8 ps), and the repair
+inserted 1,057 hold buffers there. After global routing 212 endpoints were short of the margin but
+none below zero (worst +10.6 ps), and the repair inserted 1,093 more. No endpoint missed setup at
+either repair, with 749.1 ps to spare after the clock tree and 753.3 ps after global routing.
 
 Both equivalence jobs passed with exit 0. They leave the registers free rather than pairing them one
 to one, do not look for glitches on clocks and resets, and compare the 8 macros at their pins. The
-synthesized netlist was proved against the RTL in 355 s on 2 threads, with an X of the RTL free to
-take any value and the stages of synthesis as hints, and took 11.9 GB of memory at its peak. The
-routed netlist was proved against the synthesized one in 25 s. Together they prove the routed
-netlist equal to the RTL. The synthesized netlist that was laid out is the same file, byte for byte,
-as the one from ``make synth-small`` that passes ``make gate-small``.
+synthesized netlist was proved against the RTL in 219 s on 2 threads, with an X of the RTL free to
+take any value and the stages of synthesis as hints, and took 12.2 GB of memory at its peak. The
+routed netlist was proved against the synthesized one in 13 s and 1.8 GB. Together they prove the
+routed netlist equal to the RTL.
 
 .. list-table:: Wall time of each step (s)
    :header-rows: 1
@@ -554,34 +557,33 @@ as the one from ``make synth-small`` that passes ``make gate-small``.
    * - step
      - time
    * - synthesis with its stages and reference
-     - 1,149
+     - 107
    * - netlist read, floorplan, macros, taps and power grid
-     - 170
+     - 27
    * - global placement
-     - 417
+     - 77
    * - resizing and detailed placement
-     - 195
+     - 54
    * - clock tree and its repair
-     - 272
+     - 105
    * - global routing and its repair
-     - 156
+     - 63
    * - detailed routing
-     - 140
+     - 76
    * - fill and final report
-     - 85
+     - 48
    * - GDS merge
-     - 95
+     - 57
    * - layout in all, steps above from the netlist read on
-     - 1,697
+     - 561
    * - equivalence, synthesized netlist against the RTL
-     - 355
+     - 219
    * - equivalence, routed netlist against the synthesized one
-     - 25
-   * - ``make pnr`` in all
-     - 3,228
+     - 13
 
-The layout steps above add up to 1,530 s. The rest of the layout's time is spent between them, in the
-make rules and the setup of the GDS merge.
+The layout steps above take 508 s together. The rest of the layout's time is spent between them, in
+the make rules and the setup of the GDS merge. The time of the whole command was not recorded, and
+its four timed steps take 900 s together.
 
 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
