@@ -383,12 +383,11 @@ Results
 In the last two runs of ``.ci/run``, with both engine changes, every one of the 28 proofs of the CI
 list passed: on 8 cores in 703 s of wall time and 495 s of processor time for the stage
 (``fail_slot:check`` 104 s and ``power_sched:reach`` 67 s of wall time, beside the tests), and pinned to
-2 cores in 244 s and 478 s (61 s and 87 s). The figures below are from
-one run of each list before those changes, on a shared 8-core machine with a load average between
-40 and 49 from other jobs: ``make formal FORMAL_JOBS=1`` for the CI list and
-``make formal-long FORMAL_JOBS=3`` for the long list. Under that load a proof's wall time was about
-three times its processor time, so proofs that finish well within their wall-clock limit on a
-machine with a core to spare can reach it. Processor time is the better guide to the cost in CI.
+2 cores in 244 s and 478 s (61 s and 87 s). The figures below for the CI list are from
+one run before those changes (``make formal FORMAL_JOBS=1``), on a shared 8-core machine with a load
+average between 40 and 49 from other jobs. Under that load a proof's wall time was about three
+times its processor time, so proofs that finish well within their wall-clock limit on a machine with
+a core to spare can reach it. Processor time is the better guide to the cost in CI.
 
 The CI list of 28 proofs took 2,275 s of wall time and 658 s of processor time in all (the shell's
 times of the whole make). Before ``async_fifo:order`` left it and ``async_fifo:clear`` became
@@ -400,11 +399,16 @@ the rest of both failed proofs. With fewer jobs beside them, these two proofs to
 wall time in earlier runs. After that run ``power_sched:reach`` moved from yices to boolector, and
 the table gives its own run (``make formal-power_sched.reach``), not the one in the list.
 
-The long list of 9 proofs ran three at a time in about 3,600 s of wall time, and its proofs took
-4,126 s of processor time in all. Two failed at their limits. ``ring_router:path_small`` was still
-in step 14 after 1,800 s, where it had passed depth 16 in 704 s on a lighter machine, and
-``ring_router:tails_deep`` was still in step 19 after 3,600 s, where it had passed depth 20 in 1,348
-s. The other seven passed. ``async_fifo:clear_handshake`` is in neither list and was not run.
+The long list's figures come from one run of ``make formal-long FORMAL_JOBS=3`` on the current RTL
+with the ECC arrays. It shared an 8-core machine with a layout run on three other cores, at a load of
+at most about 7, so every proof had a core of its own and its wall time is its processor time within
+a second. All 9 proofs passed, in 1,791 s of wall time and 1,795 s of processor time summed over the
+proofs, and about 12 minutes passed from the start of the first proof to the end of the last.
+``ring_router:path_small`` passed depth 16 in 638 s of its 1,800 s limit, and
+``ring_router:tails_deep`` passed depth 20 in 550 s of its 3,600 s. An earlier run of the list, on a
+machine loaded about five times over, stopped both at their limits, so the long list is best run
+with a core free for each of its jobs. ``async_fifo:clear_handshake`` is in neither list and was not
+run.
 
 With ``ecc:code`` the CI list holds 29 proofs. One run of ``make formal FORMAL_JOBS=2`` on the shared
 8-core machine, with a load average between 4 and 10 from other jobs, passed all 29 in 186 s of wall
@@ -569,49 +573,49 @@ base case and the induction step run side by side. The table below gives that ru
      - 2 s
    * - ``ring_router:tails_deep``
      - long
-     - FAIL, reached its 3,600 s limit undecided at step 19 (steps up to 18 passed)
-     - 3,602 s
-     - 1,683 s
+     - passed to depth 20
+     - 550 s
+     - 551 s
    * - ``async_fifo:order``
      - long
      - proved
-     - 757 s
-     - 235 s
+     - 82 s
+     - 82 s
    * - ``async_fifo:clear_deep``
      - long
      - passed to 60 global steps
-     - 897 s
-     - 273 s
+     - 78 s
+     - 78 s
    * - ``async_fifo:clear_reach``
      - long
      - cover reached at step 41, step 40 unreachable
-     - 192 s
-     - 64 s
+     - 17 s
+     - 17 s
    * - ``merge:deep``
      - long
      - passed to depth 18
-     - 1,524 s
-     - 547 s
+     - 157 s
+     - 158 s
    * - ``ring_router:path_small``
      - long
-     - FAIL, reached its 1,800 s limit undecided at step 14 (steps up to 13 passed)
-     - 1,802 s
-     - 691 s
+     - passed to depth 16
+     - 638 s
+     - 638 s
    * - ``async_fifo:reach``
      - long
      - cover reached at step 66, steps 64 and 65 unreachable
-     - 252 s
-     - 133 s
+     - 56 s
+     - 57 s
    * - ``ring_router:path_deep``
      - long
      - passed to depth 15
-     - 507 s
-     - 344 s
+     - 151 s
+     - 151 s
    * - ``framer:deep``
      - long
      - passed to depth 12
-     - 278 s
-     - 156 s
+     - 62 s
+     - 63 s
 
 The depths matter for what each bounded proof can see. A command packet needs 10 clocks from reset
 before its first word can leave the framer, so ``framer:check`` at depth 10 checks scan packets and
