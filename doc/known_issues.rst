@@ -10,9 +10,9 @@ ECC-protected arrays
 
 The ECC addition is built as the specification states, and these points are open.
 
-- Not run on the ECC RTL: ``make pnr``, ``make gate-small``, ``make test-top-long``, ``make coverage-long``,
-  ``make formal-long``, ``make sim-checkers`` and a whole ``.ci/run`` before this release. The
-  top-level CI list of the small build and the ECC tests of both builds ran on the final RTL.
+- Not run on the ECC RTL: ``make gate-small``, ``make test-top-long``, ``make coverage-long``,
+  ``make sim-checkers`` and a whole ``.ci/run`` before this release. The top-level CI list of the
+  small build and the ECC tests of both builds ran on the final RTL.
 - The new mutant draw has no row on the node decode's ECC refusals, the wrapper's window without events
   across a repair change, the holding registers, the round robin, the acknowledge or the one-shot
   injection.
@@ -24,15 +24,15 @@ Sign-off not complete
 
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
-  The routed block keeps 32.76 ps of input hold and 30.83 ps of output hold at ``BC``, so the chip's
+  The routed block keeps 25.34 ps of input hold and 28.73 ps of output hold at ``BC``, so the chip's
   tree may bring the clock of the launching flops outside at most that much earlier than the reference
   leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
   and that bound has not been checked.
-- The proof of the synthesized netlist against the RTL took 355 s and 11.9 GB of memory in the last
-  ``make pnr``, and 1,283 s and 12.7 GB of memory in the run before. An earlier run ended with no answer
-  after 4,000 s on a loaded machine, when its guide through the synthesis stages passed its share of
-  time, memory or disk. We did not find which, so the proof can end open again on a busy machine, and
-  ``make pnr`` then fails.
+- The proof of the synthesized netlist against the RTL took 219 s and 12.2 GB of memory in the last
+  ``make pnr``, 355 s and 11.9 GB in the run before, and 1,283 s and 12.7 GB in the one before
+  that. An earlier run ended with no answer after 4,000 s on a loaded machine, when its guide through
+  the synthesis stages passed its share of time, memory or disk. We did not find which, so the proof
+  can end open again on a busy machine, and ``make pnr`` then fails.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
 - The team simulator's runs of the top-level lists with every bound checker (``make sim-checkers``,
@@ -96,16 +96,11 @@ Proofs
 - The full proof of the asynchronous FIFO's order (``async_fifo:order``) runs only in the long list,
   because it came near its CI time limit on a loaded machine. CI keeps the same properties bounded to
   70 global steps (``async_fifo:bounded``).
-- In the last ``make formal-long``, on the current RTL and a machine loaded about five times over,
-  ``ring_router:path_small`` reached its 1,800 s limit with step 14 undecided and
-  ``ring_router:tails_deep`` its 3,600 s limit with step 19 undecided, so the list failed. Both had
-  passed on the same RTL in an earlier run. The other seven proofs passed, among them
-  ``async_fifo:reach``, whose cover is now searched from step 64 and is reached at step 66.
-- In a run of the CI list on that loaded machine (``make formal FORMAL_JOBS=1``), ``fail_slot:check``
-  and ``power_sched:reach`` reached their 300 s limits. Both now run on faster engines (abc's dc2
-  ahead of pdr, and boolector), and the whole CI list passed with them in the last two runs of
-  ``.ci/run`` (at most 104 s of wall time). A CI proof can still reach its limit on a machine that
-  is loaded several times over.
+- In a run of the CI list on a machine loaded about five times over (``make formal FORMAL_JOBS=1``),
+  ``fail_slot:check`` and ``power_sched:reach`` reached their 300 s limits. Both now run on faster
+  engines (abc's dc2 ahead of pdr, and boolector), and the whole CI list passed with them in the last
+  two runs of ``.ci/run`` (at most 104 s of wall time). A CI proof can still reach its limit on a
+  machine that is loaded several times over.
 - The power scheduler's budget and wait proofs run on an 8-array proof build. The 16-array induction
   did not finish in 300 s, with either induction or abc pdr. Rank writes are free in the budget and
   grant proofs, so the pick order is checked only in simulation, and the wait bound holds for a lone
@@ -253,7 +248,7 @@ Weaknesses found by reading or by probes
   a planted fault.
 - Synthesis's estimate of the layout leaves 5 ps of the clock in the large build and 12 ps in the
   small build (``make synth-large``, ``make synth-small``). The small build's layout meets the clock
-  with 756.80 ps at ``WC``, but the large build is not laid out.
+  with 751.25 ps at ``WC``, but the large build is not laid out.
 - The specification gives ``port_in_ready`` as low from the second rising edge of ``clk`` after
   ``rst_n`` falls. The reset synchronizer sets its output asynchronously, so ready falls as soon as
   ``rst_n`` falls, which is within that bound.
@@ -307,5 +302,4 @@ Weaknesses found by reading or by probes
   builds, the fail slot also inside the fail capture, and the whole node again in the small build.
   That was a one-off check, not a make target. On the final RTL, ``make synth-large`` and
   ``make synth-small`` give the same cell counts, areas and slacks as before the pass, and
-  ``make gate-small`` passes. ``make pnr``, with its layout and netlist proofs, was not repeated
-  after the pass, so its figures are from the RTL before it.
+  ``make gate-small`` passes.
