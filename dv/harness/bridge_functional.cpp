@@ -13,6 +13,8 @@ constexpr uint64_t kAlarmDelay = 4;
 
 Bits row_bits(const RowBits& row, int width) { return to_bits(row).masked(width); }
 
+Bits write_data_of(const SlotDesc& desc, const Bits& data) { return data.masked(desc.data_width()); }
+
 std::string describe_result(const FunctionalResult& result) {
   return result.data.hex() + (result.corrected ? " corrected" : "") + (result.uncorrectable ? " uncorrectable" : "");
 }
@@ -128,11 +130,19 @@ void ModelBridge::after_edge() {
         if (sample.read || sample.write) functional_stats_.ignored++;
       } else {
         const bool changing = sample.active != active_after;
-        if (sample.write && !changing) writes_[index].push_back({cycle, sample.write_row & row_mask, sample.data});
         const bool dropped = sample.write && !desc.two_port;
         if (sample.read && !dropped) {
           take_read(index, cycle, sample.read_row & row_mask);
           if (changing) reads_[index].back().near_active = true;
+        }
+        // Without a RAM map the write is stored at once, behind the read of the same clock, which
+        // returns the old word
+        if (sample.write && !changing) {
+          if (unmapped(index)) {
+            store_unmapped(index, cycle, sample.write_row & row_mask, sample.data);
+          } else {
+            writes_[index].push_back({cycle, sample.write_row & row_mask, sample.data});
+          }
         }
       }
 
@@ -216,7 +226,7 @@ void ModelBridge::check_write(int index, const PendingWrite& write) {
   const int slot = index % build_.slots;
   const uint64_t cycle = write.cycle;
   const uint32_t row = write.row;
-  const Bits data = write.data.masked(desc.data_width());
+  const Bits data = write_data_of(desc, write.data);
   const uint64_t last = cycle + static_cast<uint64_t>(desc.latency) - 1;
   const std::string name = "functional write of array " + std::to_string(index) + " row " + std::to_string(row) +
                            " in cycle " + std::to_string(cycle);
@@ -285,6 +295,68 @@ void ModelBridge::check_write(int index, const PendingWrite& write) {
   harness.check(false, problem);
 }
 
+// Without a RAM map the model's memories hold what the functional writes stored. The write must have
+// one outcome: every repair register it may use (around a change or a core reset) must store the same
+// word, and its injection must follow from the node's ECC state, so no SET_ECC or CLEAR_ECC may be open.
+void ModelBridge::store_unmapped(int index, uint64_t cycle, uint32_t row, const Bits& data) {
+  const SlotDesc& desc = build_.desc(index);
+  const int node = index / build_.slots;
+  const int slot = index % build_.slots;
+  const std::string name = "functional write of array " + std::to_string(index) + " row " + std::to_string(row) +
+                           " in cycle " + std::to_string(cycle);
+  functional_stats_.writes++;
+
+  // A core reset turns injection off, and no ECC command is decoded before boot is done
+  const bool resetting = near_reset(cycle, cycle, reset_low_cycle_, boot_done_cycle_);
+  if (resetting && cycle <= reset_low_cycle_ + 2) {
+    harness.check(false, name + " came in a core reset, so without a RAM map its stored word is not known");
+    return;
+  }
+  Bits flips;
+  if (desc.ecc && !resetting) {
+    EccTracker& tracker = *trackers_[node];
+    const std::optional<Bits> next = tracker.next_write_flips(slot);
+    if (!next) {
+      harness.check(false, name + " came while the injection setting was open, so without a RAM map its stored word is "
+                                  "not known");
+      return;
+    }
+    flips = *next;
+    const bool armed = tracker.any([slot](const EccNodeState& state) { return state.arrays[slot].injection.applies(false); });
+    if (flips.any() || armed) {
+      EccItem item;
+      item.low = cycle;
+      item.high = cycle;
+      item.cycle = cycle;
+      item.slot = slot;
+      item.flips = flips;
+      tracker.add_write(item);
+    }
+  }
+
+  // Registers the write may use: the one in force, the one before an open change, zero in a reset
+  std::vector<RepairRegister> registers{repair_at(index)};
+  for (const RepairWindow& window : repair_windows_[index]) {
+    if (window.low <= cycle + 1 && (window.high == kOpenEnd || window.high + 1 >= cycle)) registers.push_back(window.before);
+  }
+  if (resetting) {
+    registers.push_back(RepairRegister{});
+    registers.push_back(repair_before_reset_[index]);
+  }
+  const Bits word = functional_stored_word(desc, registers.front(), write_data_of(desc, data), flips);
+  const int spare_row = spare_row_of(registers.front(), static_cast<int>(row));
+  for (const RepairRegister& repair : registers) {
+    if (functional_stored_word(desc, repair, write_data_of(desc, data), flips) != word ||
+        spare_row_of(repair, static_cast<int>(row)) != spare_row) {
+      harness.check(false, name + " may use repair registers that store it differently, so without a RAM map its "
+                                  "stored word is not known");
+      return;
+    }
+  }
+  main_memory_[index]->sram().write(static_cast<int>(row), to_row(word), cycle);
+  if (spare_row >= 0) spare_memory_[index]->sram().write(spare_row, to_row(word), cycle);
+}
+
 // READS
 void ModelBridge::take_read(int index, uint64_t cycle, uint32_t row) {
   functional_stats_.reads++;
@@ -294,6 +366,13 @@ void ModelBridge::take_read(int index, uint64_t cycle, uint32_t row) {
   read.row = row;
   read.near_reset = near_reset(cycle, read.due, reset_low_cycle_, boot_done_cycle_);
   read.uncertain = repair_open(index, cycle, read.due);
+  if (unmapped(index)) {
+    const int width = build_.desc(index).width + 2;
+    read.cells[0] = row_bits(main_memory_[index]->sram().peek(static_cast<int>(row)), width);
+    read.cells[1] = row_bits(spare_memory_[index]->sram().peek(0), width);
+    read.cells[2] = row_bits(spare_memory_[index]->sram().peek(1), width);
+    read.have_cells = true;
+  }
   reads_[index].push_back(read);
 }
 
@@ -306,6 +385,10 @@ void ModelBridge::finish_read(int index, FunctionalRead& read) {
   auto fetched = [&](const RepairRegister& repair, bool& spare_hit, bool& found) {
     const int spare_row = spare_row_of(repair, static_cast<int>(read.row));
     spare_hit = spare_row >= 0;
+    if (read.have_cells) {
+      found = true;
+      return read.cells[spare_hit ? 1 + spare_row : 0];
+    }
     // The main RAM takes a read in the clock it is presented; a spare-row RAM may take it later, except
     // at a clock where test_active changes, whose read may not have been taken at all
     const uint64_t until = spare_hit && !read.near_active ? last : read.presented;

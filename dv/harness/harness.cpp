@@ -162,7 +162,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options), random_(opt
   }
 
   std::string message;
-  if (!SramRegistry::get().map_instances(message)) {
+  if (options_.ram_map && !SramRegistry::get().map_instances(message)) {
     fail("RAM instances could not be mapped to node and slot:\n" + message + ram_map());
   }
 
@@ -633,7 +633,7 @@ bool Harness::port_in_ready() const { return top_->port_in_ready; }
 // RAMS
 
 SramInstance* Harness::find_ram(int node, int slot, bool spare) {
-  return SramRegistry::get().find(node, slot, spare);
+  return options_.ram_map ? SramRegistry::get().find(node, slot, spare) : nullptr;
 }
 
 SramModel& Harness::ram(int node, int slot, bool spare) {
@@ -646,6 +646,7 @@ SramModel& Harness::ram(int node, int slot, bool spare) {
 }
 
 std::string Harness::ram_map() const {
+  if (!options_.ram_map) return "the RAM map is left empty\n";
   std::ostringstream text;
   const auto& instances = SramRegistry::get().instances();
   text << instances.size() << " RAM instances\n";

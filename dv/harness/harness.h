@@ -60,6 +60,7 @@ struct HarnessOptions {
   std::string trace_file;              // FST, when the model was built with tracing
   std::vector<std::string> plusargs;   // passed to the Verilator context
   std::string coverage_file;           // written at the end, in a build with coverage
+  bool ram_map = true;                 // false leaves the RAM map empty, as in the gate-level harness
 };
 
 // Parallel test port input with random gaps between words

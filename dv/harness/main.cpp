@@ -59,6 +59,7 @@ void usage() {
       "  --timeout SECONDS  wall-clock limit per test (default 900)\n"
       "  --trace FILE       FST waveform of a single test, in a build with tracing\n"
       "  --no-fork          run tests in this process, for a debugger\n"
+      "  --no-ram-map       leave the RAM map empty, as the gate-level harness has it\n"
       "  +ARG               passed to the Verilator context\n");
 }
 
@@ -358,6 +359,8 @@ int main(int argc, char** argv) {
       options.trace_file = value();
     } else if (argument == "--no-fork") {
       fork_tests = false;
+    } else if (argument == "--no-ram-map") {
+      options.ram_map = false;
     } else if (argument == "--help" || argument == "-h") {
       usage();
       return 0;

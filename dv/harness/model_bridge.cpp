@@ -121,7 +121,6 @@ ModelBridge::ModelBridge(Harness& harness_in) : harness(harness_in) {
   staged_.assign(arrays, {});
   repair_before_reset_.assign(arrays, RepairRegister{});
   make_model();
-  SramRegistry::get().record = true;
   array_rams_.assign(arrays, {nullptr, nullptr});
   for (int index = 0; index < arrays; index++) {
     for (bool spare : {false, true}) {
@@ -130,6 +129,7 @@ ModelBridge::ModelBridge(Harness& harness_in) : harness(harness_in) {
       if (instance) ram_instances_.push_back(instance);
     }
   }
+  SramRegistry::get().record = !ram_instances_.empty();
   for (int node = 0; node < build_.nodes; node++) {
     trackers_.push_back(std::make_unique<EccTracker>(node, model_->nodes[node]->ecc_slots()));
   }

@@ -128,6 +128,8 @@ struct FunctionalRead {
   bool near_active = false;   // data zeroed by test_active: its event is left open
   bool active_at_due = false;
   FunctionalResult seen;      // what the port showed when the data was due
+  bool have_cells = false;    // without a RAM map: the main row and both spare rows when it was taken
+  Bits cells[3];
 };
 
 struct FunctionalStats {
@@ -303,6 +305,9 @@ class ModelBridge {
   };
   const SramAccess* find_access(int index, bool spare, bool write, int address, uint64_t from, uint64_t to);
   void check_write(int index, const PendingWrite& write);
+  // Without a RAM map the model's own memories stand in for the RAMs
+  bool unmapped(int index) const { return array_rams_[index][0] == nullptr; }
+  void store_unmapped(int index, uint64_t cycle, uint32_t row, const Bits& data);
   void take_read(int index, uint64_t cycle, uint32_t row);
   void finish_read(int index, FunctionalRead& read);
   void place_ecc_run(int node, uint64_t queued);

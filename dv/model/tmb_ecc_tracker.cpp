@@ -102,6 +102,22 @@ bool EccTracker::settings_open() const {
   });
 }
 
+std::optional<Bits> EccTracker::next_write_flips(int slot) const {
+  if (settings_open()) return std::nullopt;
+  std::optional<Bits> agreed;
+  for (const Hypothesis& hypothesis : hypotheses_) {
+    EccNodeState state = hypothesis.state;
+    for (uint64_t position = hypothesis.write_position; position < write_base_ + writes_.size(); position++) {
+      const EccItem& item = writes_.at(position - write_base_);
+      state.write(item.slot, item.take);
+    }
+    const Bits flips = state.write(slot, false);
+    if (agreed && *agreed != flips) return std::nullopt;
+    agreed = flips;
+  }
+  return agreed;
+}
+
 bool EccTracker::settled() const { return hypotheses_.size() == 1 && commands_.empty() && events_.empty() && writes_.empty(); }
 
 std::optional<bool> EccTracker::all(const std::function<bool(const EccNodeState&)>& property) const {

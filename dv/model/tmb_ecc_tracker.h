@@ -79,6 +79,9 @@ class EccTracker {
   bool commands_open() const { return !commands_.empty(); }
   // A SET_ECC or CLEAR_ECC not yet placed, which may change an injection setting
   bool settings_open() const;
+  // The stored columns that the next functional write of a slot inverts, after the writes already
+  // queued, when no SET_ECC or CLEAR_ECC is open and every hypothesis agrees
+  std::optional<Bits> next_write_flips(int slot) const;
   bool items_open() const { return !events_.empty() || !writes_.empty(); }
   uint64_t settled_since() const { return settled_since_; }
 
