@@ -444,6 +444,12 @@ reset or the clock after, and seeds 2 to 6 each do.
      - small build, functional writes in every clock across WRITE_REPAIR and CHAIN_LOAD. Each write's
        spare column shows the register that it used. Each array changes once, WRITE_REPAIR before its
        answer, and the chain update reaches node n exactly n clocks after node 0
+   * - ``ecc_gate_traffic``
+     - functional reads and writes of slot 2 at one access per clock on four nodes, with next-write and
+       every-write injection at one and two positions, then an ECC-view run with every test write
+       injected. Every read, READ_ECC, the drained log, READ_STATUS, STATUS bits 7:6 and ``irq_ecc``
+       are compared with the model. It places no fault and writes every row it reads, so it also runs
+       on the gate-level netlist, and it passes on the RTL with ``--no-ram-map``
 
 Target runs
 -----------

@@ -858,3 +858,268 @@ TMB_TEST(ecc_log_overflow, 8000000) {
   }
   session.finish();
 }
+
+// TRAFFIC AND INJECTION WITHOUT THE RAM MAP
+
+// Short enough for the gate-level netlist, where the harness has no RAM map: no fault is placed in a
+// RAM model and every row is written before it is read. Four nodes run functional traffic at the port's
+// full rate, each round with its own SET_ECC injection per node, and after each round READ_ECC, the
+// drained log, READ_STATUS and irq_ecc are compared with the model. An ECC-view run with injection on
+// test writes then rewrites every row of one node, and the traffic reads its words back.
+TMB_TEST(ecc_gate_traffic, 200000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const SlotDesc& desc = session.slot(kEccSlot);
+  const int width = desc.width;
+  const int data_width = desc.data_width();
+  const int code_words = ecc_code_words(width);
+  harness.require(desc.ecc && code_words >= 1, "slot 2 is not an ECC slot");
+
+  std::vector<int> nodes;
+  uint32_t node_mask = 0;
+  for (int part = 0; part < 4; part++) {
+    const int node = part * (session.nodes() - 1) / 3;
+    nodes.push_back(node);
+    node_mask |= 1u << node;
+  }
+  const uint32_t all_route = to_nodes(node_mask, 1u << kEccSlot);
+  auto array_of = [](int node) { return node * 4 + kEccSlot; };
+  uint64_t irq_clocks = 0;
+  harness.every_cycle([&] { irq_clocks += harness.irq_ecc(); });
+
+  // WORKING SET
+  // Every row is written once, one row per node and clock, before any read
+  constexpr int kRows = 24;
+  std::map<int, std::vector<int>> rows;
+  std::map<int, std::map<int, Bits>> first_data;
+  for (int node : nodes) rows[node] = pick_rows(harness, desc.depth, kRows);
+  for (int index = 0; index < kRows; index++) {
+    for (int node : nodes) {
+      const int row = rows[node][index];
+      first_data[node][row] = random_bits(harness, data_width);
+      bridge.drive_write(array_of(node), static_cast<uint32_t>(row), first_data[node][row]);
+    }
+    harness.step();
+  }
+  bridge.drive_idle_all();
+  harness.step(4);
+
+  // Read latency: the port keeps the previous read's data until the (L + 1)-th clock after a read
+  {
+    const int node = nodes.front();
+    const int array = array_of(node);
+    const int row_a = rows[node][0];
+    const int row_b = rows[node][1];
+    const FunctionalResult first = read_once(bridge, array, row_a);
+    harness.check(first.data == first_data[node][row_a] && !first.corrected && !first.uncorrectable,
+                  "row " + std::to_string(row_a) + " reads " + describe(first) + ", written " + first_data[node][row_a].hex());
+    bridge.drive_read(array, static_cast<uint32_t>(row_b));
+    harness.step();
+    bridge.drive_idle(array);
+    const uint64_t due = harness.cycle() + static_cast<uint64_t>(desc.latency);
+    harness.step(due - 1 - harness.cycle());
+    const Bits early = to_bits(harness.func_read_data(array));
+    harness.step();
+    const Bits late = to_bits(harness.func_read_data(array));
+    harness.check(early == first_data[node][row_a] && late == first_data[node][row_b],
+                  "a read of row " + std::to_string(row_b) + " showed " + early.hex() + " one clock before its data was due and " +
+                      late.hex() + " when due, written " + first_data[node][row_b].hex());
+  }
+
+  // TRAFFIC
+  // Each clock of a node carries a read or a write, now and then both (the read is dropped) or neither
+  auto burst = [&](uint64_t clocks) {
+    for (uint64_t clock = 0; clock < clocks; clock++) {
+      for (int node : nodes) {
+        const uint64_t pick = harness.random_range(0, 99);
+        const bool read = pick < 45 || (pick >= 90 && pick < 95);
+        const bool write = pick >= 45 && pick < 95;
+        const int read_row = rows[node][harness.random_range(0, kRows - 1)];
+        const int write_row = rows[node][harness.random_range(0, kRows - 1)];
+        bridge.drive(array_of(node), read, static_cast<uint32_t>(read_row), write, static_cast<uint32_t>(write_row),
+                     random_bits(harness, data_width));
+      }
+      harness.step();
+    }
+    bridge.drive_idle_all();
+    harness.step(8);
+  };
+
+  // A SET_ECC or CLEAR_ECC must be placed before the next write, whose stored word the model then knows
+  // The TAP's STATUS once every node's ECC state has held long enough for the model to decide bits 7:6
+  auto settled_tap_status = [&](const std::string& name) {
+    harness.require(harness.wait_until(
+                        [&] {
+                          for (int node = 0; node < session.nodes(); node++) {
+                            if (!bridge.ecc_settled(node)) return false;
+                          }
+                          return true;
+                        },
+                        400),
+                    name + ": the ECC state never settled");
+    harness.step(6);
+    const uint64_t since = harness.cycle();
+    const uint32_t status = session.tap_status();
+    harness.check(bridge.tap_status_ecc_bits(since).has_value(), name + ": the model left the TAP STATUS ECC bits open");
+    return status;
+  };
+
+  auto settings_placed = [&](const std::string& name) {
+    harness.require(harness.wait_until(
+                        [&] {
+                          return std::none_of(nodes.begin(), nodes.end(), [&](int node) { return bridge.ecc(node).settings_open(); });
+                        },
+                        400),
+                    name + ": an ECC setting was never placed");
+  };
+
+  // INJECTION ROUNDS
+  // Positions: two in code word 0, one in the last code word
+  const int first = static_cast<int>(harness.random_range(0, 71));
+  const int second = (first + 1 + static_cast<int>(harness.random_range(0, 70))) % 72;
+  const int far = (code_words - 1) * 72 + static_cast<int>(harness.random_range(0, 71));
+  struct Kind {
+    const char* name;
+    int mode;
+    std::vector<int> columns;
+  };
+  std::vector<Kind> kinds{{"off", TMB_INJECT_OFF, {}},
+                          {"next write, one position", TMB_INJECT_ONCE, {first}},
+                          {"next write, two positions", TMB_INJECT_ONCE, {first, second}},
+                          {"every write, one position", TMB_INJECT_ALWAYS, {far}},
+                          {"every write, two positions", TMB_INJECT_ALWAYS, {first, second}}};
+  if (code_words > 1) kinds.push_back({"every write, one position per code word", TMB_INJECT_ALWAYS, {second, far}});
+  auto setting_of = [](const Kind& kind) {
+    if (kind.mode == TMB_INJECT_OFF) return 0u;
+    return inject_word(kind.columns[0], true, kind.columns.size() > 1 ? kind.columns[1] : 0, kind.columns.size() > 1, kind.mode,
+                       true, false);
+  };
+
+  struct Round {
+    bool logging;
+    uint32_t threshold;
+  };
+  const std::vector<Round> round_list{{true, 0}, {false, 0}, {true, 3}, {true, 0}, {true, 0}};
+  uint64_t corrected_total = 0;
+  uint64_t uncorrectable_total = 0;
+  uint64_t entries_total = 0;
+  bool alarm_status_read = false;
+  for (size_t round = 0; round < round_list.size(); round++) {
+    const Round& settings = round_list[round];
+    const std::string name = "round " + std::to_string(round);
+    std::map<int, const Kind*> armed;
+    for (size_t part = 0; part < nodes.size(); part++) {
+      const Kind& kind = kinds[(round + part) % kinds.size()];
+      armed[nodes[part]] = &kind;
+      session.set_ecc(to_node(nodes[part], 1u << kEccSlot), settings.logging, settings.threshold, setting_of(kind));
+    }
+    settings_placed(name);
+    burst(700);
+
+    for (int node : nodes) {
+      const int array = array_of(node);
+      const Kind& kind = *armed[node];
+      const std::string where = name + ", node " + std::to_string(node) + " (" + kind.name + ")";
+      const EccRead read = read_exact(session, array);
+      corrected_total += read.corrected;
+      uncorrectable_total += read.uncorrectable;
+
+      // A next-write setting is taken by the first write, an every-write setting stays
+      const uint32_t want_setting = kind.mode == TMB_INJECT_ONCE ? setting_of(kind) & ~(TMB_INJECT_MODE_MASK << TMB_INJECT_MODE_SHIFT)
+                                                                 : setting_of(kind);
+      harness.check(read.injection.word() == want_setting,
+                    where + ": READ_ECC injection " + hex_word(read.injection.word()) + ", expected " + hex_word(want_setting));
+      if (kind.mode == TMB_INJECT_ALWAYS && kind.columns.size() == 2 && kind.columns[0] / 72 == kind.columns[1] / 72) {
+        harness.check(read.uncorrectable > 0 && read.first_uncorrectable.has_value(),
+                      where + ": no uncorrectable read after " + std::to_string(read.corrected) + " corrected");
+      }
+      if (kind.mode == TMB_INJECT_ALWAYS && kind.columns.size() == 1) {
+        harness.check(read.corrected > 0, where + ": no corrected read");
+      }
+      if (!settings.logging) {
+        harness.check(read.count == 0 && read.not_logged == 0,
+                      where + ": " + std::to_string(read.count) + " entries and " + std::to_string(read.not_logged) +
+                          " not logged with functional logging off");
+      }
+
+      // The log drains in number order
+      const std::vector<EccLogEntry> drained = drain_log(session, array);
+      entries_total += drained.size();
+      for (size_t index = 1; index < drained.size(); index++) {
+        harness.check(drained[index].number == static_cast<uint16_t>(drained[index - 1].number + 1),
+                      where + ": entry numbers " + std::to_string(drained[index - 1].number) + " then " +
+                          std::to_string(drained[index].number));
+      }
+    }
+
+    // The node word of READ_STATUS is compared by the bridge, and the TAP's STATUS once with the alarm up
+    session.status(nodes.front());
+    if (!alarm_status_read && uncorrectable_total > 0) {
+      const uint32_t status = settled_tap_status(name);
+      harness.check((status & TMB_STATUS_ECC_UNCORRECTABLE) && (status & TMB_STATUS_ECC_ALARM),
+                    name + ": TAP STATUS " + hex_word(status) + " after uncorrectable reads");
+      alarm_status_read = true;
+    }
+    session.clear_ecc(all_route);
+    settings_placed(name + " CLEAR_ECC");
+  }
+  harness.check(corrected_total > 100 && uncorrectable_total > 100 && entries_total >= 3 * nodes.size(),
+                std::to_string(corrected_total) + " corrected and " + std::to_string(uncorrectable_total) +
+                    " uncorrectable code words counted, " + std::to_string(entries_total) + " entries drained");
+
+  // TEST WRITES
+  // An ECC-view run of the first node with every test write injected at one position. Every read is
+  // corrected, nothing fails, and the first nine events are logged. Functional writes are left alone.
+  {
+    const int node = nodes.front();
+    const int array = array_of(node);
+    const uint32_t route = to_node(node, 1u << kEccSlot);
+    const uint32_t setting = inject_word(far, true, 0, false, TMB_INJECT_ALWAYS, false, true);
+    session.set_ecc(route, true, 0, setting);
+    settings_placed("test writes");
+    session.configure(to_node(node), {march_element(TMB_ORDER_UP, {kW0}), march_element(TMB_ORDER_UP, {kR0})});
+    session.start(route, start_flags(false, false, false, TMB_BG_CHECKERBOARD) | TMB_START_ECC_VIEW);
+    session.run({array}, 100000);
+    session.check_stream(array);
+    const uint32_t word = Session::slot_word(session.status(node), kEccSlot);
+    harness.check(!(word & TMB_SLOT_FAILED), "ECC-view run with one injected position per test write failed");
+    session.clear(node, 1u << kEccSlot);
+    const EccRead read = read_exact(session, array);
+    const uint32_t logged = TMB_ECC_LOG_DEPTH + 1;
+    harness.check(read.corrected == static_cast<uint32_t>(desc.depth) && read.uncorrectable == 0 &&
+                      read.not_logged == static_cast<uint32_t>(desc.depth) - logged && read.injection.word() == setting,
+                  "after the ECC-view run READ_ECC counts " + std::to_string(read.corrected) + " corrected, " +
+                      std::to_string(read.uncorrectable) + " uncorrectable, " + std::to_string(read.not_logged) +
+                      " not logged, injection " + hex_word(read.injection.word()));
+    const std::vector<EccLogEntry> drained = drain_log(session, array);
+    harness.check(drained.size() == logged && std::all_of(drained.begin(), drained.end(), [](const EccLogEntry& entry) {
+                    return entry.event.test;
+                  }),
+                  "the ECC-view run logged " + std::to_string(drained.size()) + " entries");
+  }
+
+  // The working set now holds the run's words on the first node: reads are corrected until rewritten
+  burst(300);
+  for (int node : nodes) {
+    const EccRead read = read_exact(session, array_of(node));
+    if (node == nodes.front()) {
+      harness.check(read.corrected > static_cast<uint32_t>(desc.depth) && read.uncorrectable == 0,
+                    "reads of the rows the ECC-view run wrote counted " + std::to_string(read.corrected - desc.depth) +
+                        " corrected and " + std::to_string(read.uncorrectable) + " uncorrectable code words");
+    }
+  }
+  session.clear_ecc(all_route);
+  settings_placed("final CLEAR_ECC");
+  const uint32_t status = settled_tap_status("final CLEAR_ECC");
+  harness.check(!(status & (TMB_STATUS_ECC_ALARM | TMB_STATUS_ECC_UNCORRECTABLE)) && !harness.irq_ecc(),
+                "after CLEAR_ECC the TAP STATUS is " + hex_word(status) + " and irq_ecc " + std::to_string(harness.irq_ecc()));
+
+  const FunctionalStats& stats = bridge.functional_stats();
+  harness.note("ecc gate traffic: " + std::to_string(stats.reads_checked) + " reads compared of " + std::to_string(stats.reads) +
+               ", " + std::to_string(stats.writes) + " writes, " + std::to_string(stats.events) + " events, irq_ecc high " +
+               std::to_string(irq_clocks) + " clocks");
+  harness.check(stats.reads_checked > 1000ull * nodes.size() && irq_clocks > 0,
+                std::to_string(stats.reads_checked) + " reads compared, irq_ecc high in " + std::to_string(irq_clocks) + " clocks");
+  session.finish();
+}
