@@ -93,7 +93,7 @@ sim-ecc-props: | check-poppy
 # The small build's netlist from make synth-small, with the platform's RVT cell models and the
 # behavioural models of the RAM macros. The checkers and the chain damage hook bind to RTL modules
 # that the flat netlist no longer has, so they are left out.
-GATE_TEST ?= smoke:1 diag_full_rate:1
+GATE_TEST ?= smoke:1 diag_full_rate:1 ecc_gate_traffic:1
 
 $(GATE_NETLIST):
 	@echo "gate-small: no netlist at $@, run make synth-small"; exit 1
