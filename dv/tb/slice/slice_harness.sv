@@ -2370,11 +2370,15 @@ module slice_harness
     knob_background = BG_WORD;
     knob_word = word_t'(random.next());
 
-    // Single stuck cells are corrected and pass, two in one code word fail
+    // Single stuck cells are corrected and pass, two in one code word fail. The pair in the last code
+    // word holds the inverse of what polarity 0 writes, so the reads of that polarity are uncorrectable
+    // whatever the word.
     main_faults.add(rows[0], data_column(0, random.range(0, ECC_DATA_BITS - 1)), 1'b1);
     main_faults.add(rows[1], check_column(CODE_WORDS - 1, 6), 1'b0);
-    main_faults.add(rows[2], data_column(CODE_WORDS - 1, 17), 1'b1);
-    main_faults.add(rows[2], data_column(CODE_WORDS - 1, 18), 1'b1);
+    written = ecc_encode(
+        data_word_t'(reference.pattern(BG_WORD, knob_word, rows[2], DATA_BITS, 1'b0)), CODE_WORDS);
+    main_faults.add(rows[2], data_column(CODE_WORDS - 1, 17), !written[data_column(CODE_WORDS - 1, 17)]);
+    main_faults.add(rows[2], data_column(CODE_WORDS - 1, 18), !written[data_column(CODE_WORDS - 1, 18)]);
     main_faults.add(rows[3], WIDTH, 1'b1);
     spare_faults.add(1, data_column(0, 9), 1'b0);
 

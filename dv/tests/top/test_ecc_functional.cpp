@@ -601,17 +601,26 @@ TMB_TEST(ecc_inject, 40000000) {
     check_setting(always, "every write of both kinds, after the run");
   }
 
-  // Raw-view and repaired-view test writes are never injected
+  // Raw-view and repaired-view test writes are never injected. A SET_ECC decoded while each run goes on
+  // swaps the two positions, which no write of the run may take either.
   {
-    const uint32_t always = inject_word(first, true, second, true, TMB_INJECT_ALWAYS, true, true);
+    uint32_t always = inject_word(first, true, second, true, TMB_INJECT_ALWAYS, true, true);
     session.set_ecc(route, true, 0, always);
     for (bool raw : {true, false}) {
+      const std::string view = raw ? "raw" : "repaired";
       session.start(route, start_flags(false, raw, false, TMB_BG_SOLID));
+      harness.require(harness.wait_until([&] { return harness.test_active(array); }, 4000),
+                      view + " view run: test_active never rose");
+      always = raw ? inject_word(second, true, first, true, TMB_INJECT_ALWAYS, true, true)
+                   : inject_word(first, true, second, true, TMB_INJECT_ALWAYS, true, true);
+      session.set_ecc(route, true, 0, always);
+      harness.require(harness.test_active(array), view + " view run ended before the SET_ECC sent during it was answered");
       session.run({array}, 400000);
       session.check_stream(array);
       const uint32_t word = Session::slot_word(session.status(node), kEccSlot);
-      harness.check(!(word & TMB_SLOT_FAILED), std::string(raw ? "raw" : "repaired") + " view run with injection armed failed");
+      harness.check(!(word & TMB_SLOT_FAILED), view + " view run with injection armed failed");
       session.clear(node, 1u << kEccSlot);
+      check_setting(always, view + " view run, SET_ECC during the run");
     }
     check_setting(always, "every write, after raw and repaired runs");
   }
@@ -856,5 +865,55 @@ TMB_TEST(ecc_log_overflow, 8000000) {
                   name + ": three more reads gave " + std::to_string(more.count) + " entries from number " +
                       (more.entries.empty() ? std::string("none") : std::to_string(more.entries.front().number)));
   }
+  session.finish();
+}
+
+// READ_ECC ACROSS A BURST OF EVENTS
+
+// Four reads of a row with one stuck cell start 0 to 63 clocks after a READ_ECC of its node is handed to
+// the port, so some READ_ECC is decoded while the burst's events enter the log. The bridge checks every
+// answer against the model, and at least one answer must hold part of the burst.
+TMB_TEST(ecc_read_during_events, 4000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  harness.port_in().gap = 0;
+  harness.port_out().ready = 1.0;
+  const SlotDesc& desc = session.slot(kEccSlot);
+  const int node = static_cast<int>(harness.random_range(0, session.nodes() - 1));
+  const int array = node * 4 + kEccSlot;
+  const uint32_t route = to_node(node, 1u << kEccSlot);
+  const int row = static_cast<int>(harness.random_range(0, desc.depth - 1));
+  const Bits data = random_bits(harness, desc.data_width());
+  write_once(bridge, array, row, data);
+  inject(harness, node, false,
+         stuck_against(ecc_encode(data, ecc_code_words(desc.width)), row,
+                       static_cast<int>(harness.random_range(0, desc.width - 1))));
+  harness.step(4);
+
+  constexpr int kBurst = 4;
+  int none = 0;
+  int partial = 0;
+  int whole = 0;
+  for (uint64_t delay = 0; delay < 64; delay++) {
+    drain_log(session, array);
+    if (harness.cycle() % 2) harness.step();
+    const Packet request = bridge.request(route, TMB_OP_READ_ECC, {0});
+    bridge.send(request);
+    if (delay > 0) harness.step(delay);
+    bridge.drive_read(array, static_cast<uint32_t>(row));
+    harness.step(kBurst);
+    bridge.drive_idle(array);
+    const EccRead read = parse_read_ecc(bridge.wait(request));
+    harness.check(read.response.status() == TMB_ST_OK && read.count <= kBurst && read.count == read.left,
+                  "READ_ECC with reads from " + std::to_string(delay) + " clocks after it returned " +
+                      describe_words(read.response.payload));
+    (read.count == 0 ? none : read.count == kBurst ? whole : partial)++;
+  }
+  harness.check(partial > 0, "no READ_ECC of the sweep returned part of the burst (" + std::to_string(whole) +
+                                 " returned all of it, " + std::to_string(none) + " none)");
+  harness.note("READ_ECC sweep: " + std::to_string(whole) + " answers held the whole burst, " + std::to_string(partial) +
+               " part of it, " + std::to_string(none) + " none");
+  drain_log(session, array);
   session.finish();
 }

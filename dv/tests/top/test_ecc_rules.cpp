@@ -436,6 +436,18 @@ TMB_TEST(ecc_tap_reset, 40000000) {
   reads.stop();
   watching = false;
   harness.check(low_clocks == 0, "irq_ecc was low in " + std::to_string(low_clocks) + " clocks across the TAP resets");
+
+  // SET_ECC and CLEAR_ECC through the TAP
+  const uint32_t setting = inject_word(static_cast<int>(harness.random_range(0, desc.width - 1)), true, 0, false,
+                                       TMB_INJECT_ONCE, true, false);
+  session.set_ecc(route, true, 2, setting, kTapPort);
+  const EccRead set = session.read_ecc(array);
+  harness.check(set.threshold == 2 && set.log_functional && set.injection.word() == setting,
+                "after SET_ECC on the TAP " + read_text(set));
+  session.clear_ecc(route, kTapPort);
+  const EccRead cleared = session.read_ecc(array);
+  harness.check(cleared.corrected == 0 && cleared.left == 0 && cleared.injection.word() == 0 && cleared.threshold == 2,
+                "after CLEAR_ECC on the TAP " + read_text(cleared));
   session.finish();
 }
 
@@ -554,6 +566,12 @@ TMB_TEST(ecc_refusals, 40000000) {
              {set_word0, inject_word(3, true, static_cast<int>(position), valid, TMB_INJECT_ALWAYS, true, true)},
              TMB_ST_PARAM_ERROR);
     }
+    refuse("SET_ECC position 0 at " + std::to_string(position) + ", neither valid", here, TMB_OP_SET_ECC,
+           {set_word0, inject_word(static_cast<int>(position), false, 3, false, TMB_INJECT_ALWAYS, true, true)},
+           TMB_ST_PARAM_ERROR);
+    refuse("SET_ECC position 1 at " + std::to_string(position) + ", neither valid", here, TMB_OP_SET_ECC,
+           {set_word0, inject_word(3, false, static_cast<int>(position), false, TMB_INJECT_OFF, false, false)},
+           TMB_ST_PARAM_ERROR);
   }
 
   // START with the ECC view where it is not allowed; the array stays DONE
