@@ -88,7 +88,8 @@ Only the hardest units have benches of their own.
        writes and reads of spare-mapped rows on consecutive clocks (``functional_back_to_back``),
        against a bench reference. ECC shapes (slot 2 of both builds, a 1R1W latency-1 array of
        width 72) add decoded functional reads with stuck cells in data, check, spare-column and
-       spare-row cells, injection into functional and test writes, ECC-view runs, syndrome events
+       spare-row cells, injection into functional and test writes, ECC-view runs (with two stuck cells
+       in the last code word of a row, so the 144-bit shape fails reads in code word 1), syndrome events
        against a bench encoder and decoder typed from the specification's table, and reads in every
        clock around a write of the repair register. A plain single-port latency-2 shape of width 144
        runs the end-of-run sweeps. Shapes of a build slot also feed that slot's fail slot and check
@@ -150,6 +151,10 @@ runs are in the long list:
   ``read_fail_lost`` on the large build's single-port 256-word array and its 64-bit arrays,
 - ``scan_load_capture`` and ``scan_capture_after_load`` on 128 chains,
 - ``power_budget`` with 64 arrays under the large build's budget.
+
+The ECC tests run on the small build in CI and on the large build in the long list, except
+``ecc_view_march_c``, which needs the large build's 4,096-word array and runs there in CI, and
+``ecc_write_read_next_clock``, which CI runs on both builds.
 
 A test that runs on more than one seed keeps seed 1 in CI, and its other seeds run in the long list.
 These runs of the small build moved from CI to the long list:
@@ -444,6 +449,93 @@ reset or the clock after, and seeds 2 to 6 each do.
      - small build, functional writes in every clock across WRITE_REPAIR and CHAIN_LOAD. Each write's
        spare column shows the register that it used. Each array changes once, WRITE_REPAIR before its
        answer, and the chain update reaches node n exactly n clocks after node 0
+   * - ``ecc_func_traffic``
+     - reads and writes at the port's full rate on slot 2 of every node, over rows with single and
+       double faults in data and check columns, in the spare rows and in the spare columns. The log is
+       read and drained between bursts, and every read, event and READ_ECC is checked against the model
+   * - ``ecc_write_read_next_clock``
+     - a functional write and a read of the same row in the next clock, on rows that a spare row serves,
+       rows under both spare columns and rows with one fault. Every read returns the data written one
+       clock before (E1)
+   * - ``ecc_inject``
+     - next-write and every-write injection at one and two positions into functional writes, ECC-view
+       test writes and both, and at a position that a spare column serves. Each written row is read
+       back, and each ECC-view run's fails and counts are checked against the model. A SET_ECC decoded
+       while a raw-view and a repaired-view run go on changes the setting, and neither run's writes take
+       it
+   * - ``ecc_set_during_write``
+     - a functional write swept clock by clock across the decode of a SET_ECC that replaces a next-write
+       injection. A write up to the decode clock uses the old setting and the new one stands after it
+       (E5)
+   * - ``ecc_log_overflow``
+     - reads in every clock on every node with no READ_ECC. The log takes 8 entries and the holding
+       register one, every later event is counted as not logged, and logging goes on after a drain
+   * - ``ecc_read_during_events``
+     - four reads of a row with one stuck cell starting 0 to 63 clocks after a READ_ECC is sent, so
+       some READ_ECCs are decoded while the events enter the log. Every answer against the model. On
+       the known-failure list
+   * - ``ecc_read_resend``
+     - identical events of a row with one stuck cell, read through the TAP with answers dropped and TAP
+       resets between reads and under a read in flight, the host acknowledging the last number it
+       holds. The host's log equals the model's (E2)
+   * - ``ecc_repair_change``
+     - WRITE_REPAIR, APPLY_RA after a raw run and CHAIN_LOAD each add a spare row that the tile never
+       wrote under reads of its row in every clock. Reads across the change give no event, and the
+       counts and the first-uncorrectable register equal the model's (E4)
+   * - ``ecc_clear_threshold``
+     - a burst of events moved clock by clock across a CLEAR_ECC, then thresholds set above, at and
+       below a count already reached. The alarm bits of READ_STATUS and STATUS and the edges of
+       ``irq_ecc`` against the model
+   * - ``ecc_core_reset``
+     - functional reads and writes in every clock through a core reset and boot, once with an ECC-view
+       run cut by the reset. A write in reset takes no injection, and only the read presented in the
+       first clock with ``boot_done`` high is counted after boot
+   * - ``ecc_tap_reset``
+     - TAP resets under functional traffic leave the ECC state alone. A READ_ECC cut before its CRC
+       removes nothing, one that has left the framer runs, and ``irq_ecc`` stays high throughout
+   * - ``ecc_refusals``
+     - every refusal of SET_ECC, CLEAR_ECC and READ_ECC (a slot without ECC, slot masks, multicast,
+       lengths, reserved bits, mode 3, a position at or above W with every combination of valid bits)
+       and of START in the ECC view, and RUN_RA after an ECC-view run. After each, a READ_ECC of every
+       node must be unchanged. Acknowledges of numbers no longer or not yet in the log remove nothing
+   * - ``ecc_status_bits``
+     - nodes over their threshold, with uncorrectable reads and with an ECC-view run. Every node's
+       READ_STATUS bits, ``irq_ecc`` and the TAP's STATUS bits against the model, and CLEAR_ECC of each
+       node bringing its bits down
+   * - ``ecc_view_run``
+     - an ECC-view March C- with a corrected row, an uncorrectable row and a next-write test injection,
+       with READ_ECC polls during the run. The fail stream, counts and log against the model
+   * - ``ecc_view_march_c``
+     - large build, ECC-view March C- on the 4,096-word array with no fault, single faults and a double
+       fault, each run within 10N+32 clocks, with its fail stream and counts against the model
+   * - ``ecc_view_stop_resume``
+     - an ECC-view run with single, double and triple faults, a faulty spare row and a spare column,
+       stopped on every fail and by STOP. The fail stream with its ECC fields equals the model's
+       uninterrupted run
+
+The ECC addition is also checked outside the top level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench or proof
+     - make target
+     - what it checks
+   * - slice bench, ECC shapes
+     - ``test-slice``
+     - slot 2 of both builds (1,024 x 72 and 4,096 x 144, single-port, latency 2) and an ECC 1R1W
+       latency-1 array of width 72, against the bench's encoder and decoder, as the unit bench table
+       gives. A plain single-port latency-2 array of width 144 covers the shape that no build has
+       without ECC (E6)
+   * - ``ecc:code``
+     - ``make formal``
+     - the encoder and decoder of one code word. Every single-bit error is corrected with its column's
+       syndrome, every double-bit error is uncorrectable, and no error of weight one or two gives a
+       zero syndrome (E3)
+   * - concurrent form of ``ecc:code``
+     - ``make sim-ecc-props``
+     - the same properties in the simulator over every ordered pair of stored columns and four data
+       words per pair, outside CI
 
 Target runs
 -----------
@@ -491,10 +583,11 @@ The last ``make test-top-long`` passed 125 runs with one known failure
 Formal proofs
 -------------
 
-``make formal`` runs the CI list of 28 SymbiYosys proofs (framer and its CRC form, fail slot, FIFOs, the
+``make formal`` runs the CI list of 29 SymbiYosys proofs (framer and its CRC form, fail slot, FIFOs, the
 asynchronous FIFO's order to a bounded depth and its clearing by a reset or flush of either side, merge
 table, ring router credits, response order, command path, scan tail order, command head stalls and
-response progress, and the power scheduler's grants, budget and wait bound) and is part of CI.
+response progress, the power scheduler's grants, budget and wait bound, and the ECC code) and is part of
+CI.
 ``make formal-long`` runs the deeper proofs. Under a fair link (a credit back at least every 2 clocks while
 downstream holds a word, node responses of at most 66 words) a passing response word leaves a ring
 router within N = 804 clocks of entering its buffer, proved for every reachable state. On the command
@@ -967,12 +1060,18 @@ exclusion, and a cover point that no test hits yet is listed as a known miss. Th
 by line number, so each names the text of its first line, and the report fails when that line no
 longer holds it. Cover points are the labelled cover properties (``cp_*``) of the bound
 ``rtl/sva/tmb_*_cover.sv`` modules, listed as ``module.label`` with their item in
-``dv/coverage/cover_points.txt``. A point that is not in the data fails the report. A point known to
+``dv/coverage/cover_points.txt``. A point that is not in the data fails the report.
+A point that only one build elaborates carries that build's name as a third tab-separated field,
+and only that build's report checks it, so the report of any other build prints it as not checked.
+It still fails that build's report when it is absent from that build's data. A name other than
+``large`` or ``small`` in that field, or a line without a plan item, fails the report. A point known to
 be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
 and the reason, and is then printed as a known miss.
 
 The figures below come from ``make coverage-report`` on the data of ``make test COVERAGE=1`` in the
-8-core run of ``.ci/run`` above (5,310 checks passed). The 2-core run gave the same figures.
+8-core run of ``.ci/run`` above (5,310 checks passed). The 2-core run gave the same figures. That run
+came before the ECC cover points were listed, and the report has not been run over the whole CI list
+since.
 
 .. list-table::
    :header-rows: 1
@@ -1004,6 +1103,15 @@ We cover these points:
   diagnosis and production mode, and a full fail FIFO in each mode.
 - A spare row and a spare column in use, a breakpoint on a remapped row.
 - Each reset in each framer state, and an access in the first cycle after each reset.
+- Every ECC command accepted, also during a run, and every refusal of an ECC command or an ECC-view
+  START with its cause.
+- Corrected and uncorrectable code words in each code word from functional and test reads, a spare
+  row, injection into functional and test writes, and a functional read across a repair change.
+- ECC-view runs with a failing read, a corrected read that passes and an ECC fail record, and RUN_RA
+  refused after them.
+- Each kind of syndrome event, a dropped event, a full log, acknowledges that remove entries or none,
+  and a CLEAR_ECC, SET_ECC or READ_ECC that meets an event, a log entry or a write in its clock.
+- The ECC bits of READ_STATUS and STATUS, and ``irq_ecc`` rising and falling.
 
 They are concurrent SVA ``cover property`` statements in cover modules bound to the RTL beside the
 checkers (``rtl/sva/tmb_*_cover.sv``). They sit in the same ``rtl/sva`` file lists, so every
@@ -1011,8 +1119,8 @@ simulation with the checkers carries them and no synthesis list reads them. Wher
 "every", the points come from generate loops indexed by the specification's own code (opcode, status
 code, array state, stop cause, address order, background, operation kind), so a point name such as
 ``tmb_framer_cover.g_port[1].g_opcode[17].g_known.cp_accepted`` reads as START accepted on the TAP
-port. ``dv/coverage/cover_points.txt`` lists all 234 points with their item, and
-``make coverage-report`` checks each of them.
+port. ``dv/coverage/cover_points.txt`` lists all 295 points with their item, and
+``make coverage-report`` checks each of them in the builds that elaborate it.
 
 .. list-table:: Cover modules
    :header-rows: 1
@@ -1023,7 +1131,7 @@ port. ``dv/coverage/cover_points.txt`` lists all 234 points with their item, and
      - items
    * - ``tmb_framer_cover``
      - ``tmb_framer``
-     - 143
+     - 149
      - accepted opcodes per port, header checks and where hunting restarts, later checks of command
        and scan packets, idle give-ups per state and class, cut-through tails, core and TAP port
        resets in each framer state, the first word after each reset
@@ -1043,24 +1151,36 @@ port. ``dv/coverage/cover_points.txt`` lists all 234 points with their item, and
        diagnosis and production mode, issue held for fail FIFO slots
    * - ``tmb_fail_capture_cover``
      - ``tmb_fail_slot``
-     - 4
-     - a full fail FIFO in each mode, records dropped in production mode, two records in one clock
+     - 5
+     - a full fail FIFO in each mode, records dropped in production mode, two records in one clock, an
+       ECC-view fail record
    * - ``tmb_mem_wrap_cover``
      - ``tmb_mem_wrap``
-     - 16
-     - each spare row and spare column in use by repaired-view test and functional reads and writes
+     - 31
+     - each spare row and spare column in use by repaired-view test and functional reads and writes,
+       and on an ECC array each code word's result per source, spare-row events, injection into each
+       kind of write, a functional read across a repair change, ECC-view fails and corrected passes
    * - ``tmb_node_cover``
      - ``tmb_node``
-     - 2
-     - an address breakpoint and a data breakpoint on a row that a spare row replaces
+     - 25
+     - an address breakpoint and a data breakpoint on a row that a spare row replaces, the ECC commands
+       accepted and refused by cause, ECC-view STARTs and RUN_RA after them, the ECC bits of
+       READ_STATUS
    * - ``tmb_tap_bridge_cover``
      - ``tmb_tap_bridge``
      - 2
      - the first PACKET word written after a TAP reset and after a core reset
    * - ``tmb_top_cover``
      - ``tmb_top``
-     - 3
-     - a parallel-port word in the first clock after boot, in the TAP reset clock and the clock after
+     - 7
+     - a parallel-port word in the first clock after boot, in the TAP reset clock and the clock after,
+       ``irq_ecc`` rising, falling and high without an uncorrectable count, the uncorrectable status
+   * - ``tmb_ecc_log_cover``
+     - ``tmb_ecc_log``
+     - 12
+     - each kind of event, both code words in one event (large build only), a dropped event, a full
+       log, acknowledges that remove entries or none, CLEAR_ECC meeting an event, SET_ECC meeting the
+       write that takes a next-write setting, READ_ECC meeting a move into the log
 
 Points that cannot occur are not generated: scan data accepted on the TAP port, read-during-write on
 a single-port array, a cut-through tail on the TAP port, a STOP command as the cause of a DONE array,
@@ -1071,7 +1191,9 @@ Verilator merges every point of one source line unless its data is written per i
 generate family would read as one point. ``COVERAGE=1`` therefore builds with
 ``--coverage-per-instance``, and the harness and the framer bench ask for per-instance data when they
 write it. A point counts as hit when any instance hits it, summed over both builds' data where a
-bench serves both.
+bench serves both. The wrapper's code word 1 points are elaborated in both builds, but the small build's
+ECC array holds one code word, so in its report they are reached by the slice bench's 144-bit shape
+alone.
 
 Measured
 ~~~~~~~~

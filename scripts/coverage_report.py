@@ -10,6 +10,7 @@ from collections import defaultdict
 
 THRESHOLD = 90.0
 CASE_KIND = "case"
+BUILDS = ("large", "small")
 
 
 def fields_of(key):
@@ -135,6 +136,27 @@ def read_list(path):
     return entries
 
 
+# A listed cover point is its name, a tab and its plan item, and a third field names the one build
+# that elaborates it. A point without that field is checked in every build.
+def read_cover_points(path):
+    """Returns (name, build or None) for every listed point, and the problems of the list."""
+    points = []
+    problems = []
+    with open(path, encoding="utf-8") as listing:
+        for number, line in enumerate(listing, 1):
+            line = line.split("#", 1)[0].rstrip()
+            if not line.strip():
+                continue
+            fields = [field.strip() for field in line.split("\t")]
+            if len(fields) < 2 or not fields[1]:
+                problems.append(f"{path}:{number}: {fields[0]} has no plan item")
+            if len(fields) > 3 or (len(fields) == 3 and fields[2] not in BUILDS):
+                problems.append(f"{path}:{number}: {fields[0]} has a build field that is not one of "
+                                f"{', '.join(BUILDS)}")
+            points.append((fields[0], fields[2] if len(fields) == 3 else None))
+    return points, problems
+
+
 def check_exclusions(path):
     """Returns a problem for every exclusion whose first line no longer holds the text it names."""
     problems = []
@@ -182,7 +204,8 @@ def main():
 
     cover_points = []
     if os.path.exists(arguments.cover_points):
-        cover_points = [name for name, _ in read_list(arguments.cover_points)]
+        cover_points, problems = read_cover_points(arguments.cover_points)
+        failures.extend(problems)
         if not cover_points:
             failures.append(f"{arguments.cover_points} lists no cover point")
     else:
@@ -229,7 +252,10 @@ def main():
         if branch < THRESHOLD:
             failures.append(f"{build}: branch coverage {branch:.2f}% is below {THRESHOLD:.0f}%")
 
-        for name in cover_points:
+        for name, only in cover_points:
+            if only is not None and only != build:
+                print(f"{build}: not checked {name} (elaborated in the {only} build only)")
+                continue
             reason = known.get((name, build), known.get((name, "any")))
             if name not in users:
                 failures.append(f"{build}: cover point {name} is not in the coverage data")
