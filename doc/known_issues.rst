@@ -68,7 +68,7 @@ Targets
   packet alternate stimulus and expected data, is not measured against 95%.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted,
   and the bench fails below 99.9% by that count. Counted up to that packet's CRC word instead, the
-  parallel port reaches 99.654% within 520 words (worst 754 words), which is below the target of
+  parallel port reaches 99.670% within 520 words (worst 748 words), which is below the target of
   99.9%. The TAP port reaches 100.000% either way (``make test-framer-long``).
 
 Proofs
@@ -270,8 +270,8 @@ Weaknesses found by reading or by probes
   that scan is then lost, as the specification states.
 - The sequencer relies on the node controller to refuse a STOP once the last operation has issued. A
   STOP reaching the sequencer at that point would be reported at DONE as a stop by command.
-- The ring protocol model took 245 s (4,477,587 states) against its 300 s limit, and earlier runs
-  took up to 279 s on a loaded machine. Only its second scan packet may now end in an aborted tail.
+- The ring protocol model took 250 s (4,477,587 states) against its 300 s limit in the latest run,
+  and earlier runs took up to 279 s on a loaded machine. Only its second scan packet may now end in an aborted tail.
   With every packet free to abort it passed with 6,541,830 states in 353 s.
 - A functional read steers its spare columns by the repair register in force when its data is on
   ``func_read_data``, while its spare row was chosen by the register in force when it was presented.

@@ -83,6 +83,12 @@ run shared two cores with a top-level test list, and up to 279 s on a loaded
 machine. So the ring check keeps little margin under its 300 s limit when
 the machine is busy.
 
+In the latest run, on a machine without Rumur, the target installed the
+package first and then gave the same state and rule counts for every run of
+the table. The ring check took 250 s and the pipeline check 60 s, beside a
+layout run and the long proofs (a load of about 7 on 8 cores), and the whole
+target took 366 s with the install.
+
 Ring model
 ----------
 

@@ -571,13 +571,13 @@ proved equal to it module by module and give the same synthesis results.
        often as it carries one, 94.85% with 64-bit chains, below 95% and on the known-failure list
      - ``make test-top-long`` (``scan_efficiency``, ``scan_efficiency_status_reads``)
    * - frame lock after corrupted packets, large build, 100,000 per port
-     - parallel port 100.000% within 520 words (worst 509 words), TAP port 100.000% (worst 271).
-       Counted to the CRC word of the first good packet, the parallel port reaches 99.654% (worst
-       754 words) and the TAP port 100.000% (worst 276)
+     - parallel port 100.000% within 520 words (worst 507 words), TAP port 100.000% (worst 277).
+       Counted to the CRC word of the first good packet, the parallel port reaches 99.670% (worst
+       748 words) and the TAP port 100.000% (worst 284)
      - ``make test-framer-long``
    * - frame lock, small build, 20,000 per port
-     - parallel port 100.000% (worst 511 words), TAP port 100.000% (worst 276). Counted to the CRC
-       word, 99.680% (worst 730) and 100.000%
+     - parallel port 100.000% (worst 505 words), TAP port 100.000% (worst 260). Counted to the CRC
+       word, 99.630% (worst 722) and 100.000% (worst 263)
      - ``make test-framer-long``
    * - repair rate on 20,000 repairable fault maps
      - 99.88% of the exhaustive solver, and all 1,314 solver-repairable maps of 2,000 open maps
