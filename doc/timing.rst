@@ -96,8 +96,9 @@ The variable ``FLOW_HOME`` must name the flow folder of OpenROAD-flow-scripts, w
 platform. Results go to ``build/synth/<build>/`` and the target prints, for every unit, the number of
 setup endpoints, how many fail, the worst slack and the logic depth, start and end of the worst path,
 followed by the cell count of the build. ``make synth`` fails when either build misses setup. The large
-build takes about 700 s of processor time and 4.6 GB of memory at its peak, and the small one about
-230 s and 1.5 GB, so we synthesize the large build whole and need no runs per unit.
+build takes about 350 s of processor time in synthesis and 4.3 GB of memory at its peak, and the small
+one about 110 s and 1.5 GB (see Results), so we synthesize the large build whole and need no runs per
+unit.
 
 An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``tmb_top`` and
 ``tmb_node`` themselves are counted as glue. Two slack figures come out of a run:
@@ -108,8 +109,8 @@ An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``t
 - The synthesis tool also estimates the layout (wire lengths, the clock tree and the buffers that layout
   adds) and synthesizes against that. It gives one slack for the whole build.
 
-We sign off the RTL on the unit table, because the estimate leaves little margin (5 ps in the large
-build and 12 ps in the small one) and cannot show which unit is short.
+We sign off the RTL on the unit table, because the estimate leaves little margin (15.1 ps in both
+builds in the run under Results) and cannot show which unit is short.
 
 RAM macros
 ----------
@@ -159,10 +160,10 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from one run of ``make synth-large`` on three threads and one of
-``make synth-small`` on two, on the current RTL, with the macro mapping in the RAM wrappers. Slacks are
-in ps, from the unit table. The redundancy analysis has no instance name of its own in the table, so
-its endpoints are counted as glue.
+The figures below come from one run of ``make synth-small`` followed by one of ``make synth-large``,
+both with ``SYNTH_THREADS=2``, in a clean clone of the current RTL with the ECC arrays and the macro
+mapping in the RAM wrappers. Slacks are in ps, from the unit table. The redundancy analysis and the
+syndrome log have no instance name of their own in the table, so their endpoints are counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -173,80 +174,80 @@ its endpoints are counted as glue.
      - small slack
      - small failing / endpoints
    * - framer
-     - 203.4
+     - 85.1
      - 0 / 5,707
-     - 80.8
+     - 234.4
      - 0 / 5,707
    * - inject
-     - 847.5
+     - 492.0
      - 0 / 266
-     - 542.2
+     - 447.5
      - 0 / 266
    * - merge
-     - 853.1
+     - 670.9
      - 0 / 1,538
-     - 544.0
+     - 666.5
      - 0 / 1,536
    * - egress
-     - 294.5
+     - 229.9
      - 0 / 8,578
-     - 130.4
+     - 318.8
      - 0 / 8,578
    * - root_ctrl
-     - 718.5
+     - 692.2
      - 0 / 816
-     - 1,187.9
+     - 724.5
      - 0 / 706
    * - power_sched
-     - 471.2
+     - 472.3
      - 0 / 2,782
-     - 918.1
+     - 928.1
      - 0 / 360
    * - repair_ctrl
-     - 167.7
+     - 139.3
      - 0 / 4,294
-     - 124.1
+     - 193.2
      - 0 / 2,154
    * - tap
-     - 2,067.4
+     - 2,061.2
      - 0 / 171
-     - 2,065.8
+     - 2,079.8
      - 0 / 171
    * - tap_bridge
-     - 744.8
-     - 0 / 756
-     - 868.0
-     - 0 / 756
+     - 862.2
+     - 0 / 762
+     - 940.6
+     - 0 / 762
    * - ring_router
-     - 334.5
+     - 241.7
      - 0 / 31,083
-     - 277.0
+     - 413.7
      - 0 / 7,623
    * - node_ctrl
-     - 589.9
-     - 0 / 53,087
-     - 648.1
-     - 0 / 13,258
+     - 495.3
+     - 0 / 55,584
+     - 682.3
+     - 0 / 13,732
    * - fail_capture
-     - 405.9
-     - 0 / 70,912
-     - 602.3
-     - 0 / 11,452
+     - 185.3
+     - 0 / 73,792
+     - 632.8
+     - 0 / 11,812
    * - march_seq
-     - 347.7
-     - 0 / 14,224
-     - 653.2
-     - 0 / 3,524
+     - 306.8
+     - 0 / 14,240
+     - 604.0
+     - 0 / 3,528
    * - mem_wrap
-     - 498.4
-     - 0 / 93,712
-     - 621.7
-     - 0 / 37,744
+     - 220.6
+     - 0 / 98,512
+     - 406.5
+     - 0 / 38,488
    * - glue
-     - 225.3
-     - 0 / 63,694
-     - 362.7
-     - 0 / 26,674
+     - 201.2
+     - 0 / 75,696
+     - 284.1
+     - 0 / 29,148
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
 
@@ -257,44 +258,74 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 1,421,204
-     - 497,411
+     - 1,535,854
+     - 517,505
    * - registers
-     - 318,670
-     - 119,559
+     - 340,871
+     - 123,621
    * - macros
      - 208
      - 8
    * - area (um²)
-     - 650,806
-     - 97,672
+     - 666,901
+     - 100,489
    * - worst slack, unit table (ps)
-     - 167.7
-     - 80.8
+     - 85.1
+     - 193.2
    * - total negative slack, unit table (ps)
      - 0.0
      - 0.0
    * - worst slack, layout estimate (ps)
-     - 5
-     - 12
-   * - wall time
-     - 15 min 52 s
-     - about 19 min
-   * - processor time (s)
-     - 698
-     - 227
-   * - peak memory (GB)
-     - 4.6
+     - 15.1
+     - 15.1
+   * - wall time of the make target
+     - 6 min 19 s
+     - 1 min 43 s
+   * - processor time of synthesis (s)
+     - 344
+     - 113
+   * - processor time of the make target (s)
+     - 508
+     - 158
+   * - peak memory of synthesis (GB)
+     - 4.3
      - 1.5
 
 Both builds meet the clock of 2,353 ps in the unit table, with no failing endpoint. The worst path of
-the large build is in the repair controller (167.7 ps), from the fuse port's read code to the
-signature register, and that of the small build is the TAP framer's CRC (80.8 ps). Synthesis's layout
-estimate meets the clock in both builds. The injection's port holds, which skip a fenced ring
-command of the TAP port and stop root commands of the parallel port while it waits, are registered a
-clock ahead and keep 847.5 ps in the large build and 542.2 ps in the small one. Both runs shared the machine with other jobs, at a load of
-about 40 during the small one, so their wall times are well above those of an idle machine. The worst
-path of each unit is listed below for the large build.
+the large build is the TAP framer's CRC (85.1 ps), from the staged word to ``tap_framer.crc[6]``, and
+that of the small build is in the repair controller (193.2 ps), between two bits of its word index.
+Synthesis's layout estimate meets the clock with 15.1 ps in both builds. Every endpoint of the
+injection, the registered port holds among them, keeps at least 492.0 ps in the large build and
+447.5 ps in the small one. The processor time and peak memory of synthesis are the figures the
+tool reports once the netlist is written, and the make target spends the rest of its time on the
+unit table and its path reports. The load of the machine during the two runs was not recorded.
+
+The 200 worst endpoints of the large build reach 240.1 ps. They are 154 bits of the repair
+controller's signature, all from the fuse port's read code (139.3 ps and up), 28 CRC bits of the two
+framers (85.1 ps and up), 8 bits of the syndrome log's counters (233.8 ps and up), 6 bits of a redundancy
+intake's summary (201.2 ps and up), 2 bits of a fail slot's free count (185.3 ps and up), one bit of
+an ECC decode register (220.6 ps) and one CRC bit of the egress (229.9 ps). The 200 worst endpoints of
+the small build reach 273.7 ps. They are 191 bits of the TAP framer's packet store, all from its idle
+count (234.4 ps and up), 7 bits of the repair controller's word index and failure code (193.2 ps and
+up), and one CRC bit of each framer (254.1 ps and 259.4 ps).
+
+The ECC arrays (slot 2 of every node) add the longest new paths of the memory wrapper:
+
+- The functional read decode. The worst endpoint of the memory wrapper in both builds is a status bit
+  of the ECC decode register, reached from the spare-row select (``spare_select``) through the read
+  steering and the decoder. It keeps 220.6 ps over 25 cells in node 12 of the large build and 406.5 ps
+  over 22 cells in node 2 of the small build. The 20 worst endpoints of the wrapper are all decode
+  register bits, the 20th with 397.2 ps in the large build and 536.2 ps in the small one.
+- The write into an ECC array. The latest path of the large build's layout estimate runs from the
+  valid bit of the wrapper's request register through the write data select, the encoder and the
+  column selects to bit 27 of the write data of a main RAM macro of node 11, with 15.1 ps. The unit
+  table also times the macro inputs, but none of them is among the wrapper's 20 worst endpoints there.
+- The syndrome log. Its worst endpoint is the count of entries returned by a READ_ECC (233.8 ps) in
+  the large build. In the small build it is a bit of an array's setting (284.1 ps), from the node
+  controller's payload register, and the worst endpoint of the glue row.
+
+The latest path of the small build's layout estimate is also the ECC decode, from the wrapper's repair
+register to the decode register of node 0, with 15.1 ps.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -305,82 +336,166 @@ path of each unit is listed below for the large build.
      - start
      - end
    * - framer
-     - 203.4
+     - 85.1
      - 15
-     - ``parallel_framer.staged[0]``
-     - ``parallel_framer.crc[22]``
+     - ``tap_framer.staged[0]``
+     - ``tap_framer.crc[6]``
    * - inject
-     - 847.5
-     - 20
-     - ``inject.a_flit[8]``
-     - ``inject.a_flit[0]``
+     - 492.0
+     - 19
+     - ``inject.a_flit[12]``
+     - ``inject.lock_valid``
    * - merge
-     - 853.1
-     - 13
-     - ``inject.a_flit[8]``
-     - ``merge.entry_complete[0]``
+     - 670.9
+     - 15
+     - ``inject.b_flit[34]``
+     - ``merge.entry[7][112]``
    * - egress
-     - 294.5
+     - 229.9
      - 16
      - ``egress.g_port[1].crc[0]``
-     - ``egress.g_port[1].crc[20]``
+     - ``egress.g_port[1].crc[19]``
    * - root_ctrl
-     - 718.5
+     - 692.2
      - 14
      - ``inject.outstanding[5]``
      - ``root_ctrl.idle_words[42]``
    * - power_sched
-     - 471.2
-     - 12
-     - ``root_ctrl.rank_write``
-     - ``power_sched.g_beats[3].g_pair[7].lower_first``
-   * - repair_ctrl
-     - 167.7
-     - 16
-     - ``repair_ctrl.fuse_port.read_code[8]``
-     - ``repair_ctrl.signature[68]``
-   * - tap
-     - 2,067.4
-     - 5
-     - ``tap_bridge.outbound_fifo.storage[2][29]``
-     - ``tap.dr_shift[31]``
-   * - tap_bridge
-     - 744.8
+     - 472.3
      - 13
-     - ``tap_bridge.tap_reset_sync.stage[1]``
-     - ``tap_bridge.outbound_fifo.storage[2][0]``
+     - ``root_ctrl.rank_write``
+     - ``power_sched.g_beats[7].g_pair[11].lower_first``
+   * - repair_ctrl
+     - 139.3
+     - 14
+     - ``repair_ctrl.fuse_port.read_code[21]``
+     - ``repair_ctrl.signature[968]``
+   * - tap
+     - 2,061.2
+     - 4
+     - ``tap_bridge.outbound_fifo.storage[5][22]``
+     - ``tap.dr_shift[24]``
+   * - tap_bridge
+     - 862.2
+     - 13
+     - ``core_reset.chain[1]``
+     - ``tap_bridge.outbound_fifo.storage[6][0]``
    * - ring_router
-     - 334.5
-     - 30
-     - ``g_node[10].node.router.cmd_buffer.forward_index[5]``
-     - ``g_node[10].node.router.cmd_buffer.forward_pending[5]``
+     - 241.7
+     - 27
+     - ``g_node[15].node.router.cmd_buffer.forward_index[3]``
+     - ``g_node[15].node.router.cmd_buffer.forward_packets[4]``
    * - node_ctrl
-     - 589.9
-     - 12
-     - ``g_node[5].node.ctrl.request_opcode[4]``
-     - ``g_node[5].node.ctrl.elements[256]``
+     - 495.3
+     - 27
+     - ``g_node[0].node.ctrl.request_opcode[0]``
+     - ``g_node[0].node.ctrl.verdict_length[6]``
    * - fail_capture
-     - 405.9
+     - 185.3
      - 14
      - ``g_node[5].node.g_slice[0].wrapper.compare.cmp.main_fail``
      - ``g_node[5].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
    * - march_seq
-     - 347.7
-     - 19
-     - ``g_node[1].node.g_slice[1].sequencer.op_index[0]``
-     - ``g_node[1].node.g_slice[1].sequencer.pause_left[2]``
+     - 306.8
+     - 22
+     - ``g_node[7].node.g_slice[0].sequencer.op_index[0]``
+     - ``g_node[7].node.g_slice[0].sequencer.next_word[5]``
    * - mem_wrap
-     - 498.4
-     - 13
-     - ``g_node[11].node.g_slice[0].wrapper.request_valid``
-     - ``g_node[11].node.g_slice[0].wrapper.g_two_port.spare_ram.g_flops.memory[1][0]``
+     - 220.6
+     - 25
+     - ``g_node[12].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[12].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
    * - glue
-     - 225.3
-     - 15
-     - ``g_node[9].node.ra_search.state[0]``
-     - ``g_node[9].node.ra_search.walker[18]``
+     - 201.2
+     - 23
+     - ``g_node[5].node.g_ra[2].intake.stage_main[3]``
+     - ``g_node[5].node.g_ra[2].intake.summary[140]``
 
-Eleven paths missed the clock in earlier runs and were fixed in the RTL.
+.. list-table:: Worst path per unit, small build
+   :header-rows: 1
+
+   * - unit
+     - slack
+     - depth
+     - start
+     - end
+   * - framer
+     - 234.4
+     - 22
+     - ``tap_framer.idle_count[1]``
+     - ``tap_framer.packet_store.storage[58][0]``
+   * - inject
+     - 447.5
+     - 19
+     - ``inject.b_flit[36]``
+     - ``inject.a_flit[0]``
+   * - merge
+     - 666.5
+     - 17
+     - ``inject.b_flit[36]``
+     - ``merge.entry_complete[5]``
+   * - egress
+     - 318.8
+     - 15
+     - ``egress.g_port[0].crc[0]``
+     - ``egress.g_port[0].crc[21]``
+   * - root_ctrl
+     - 724.5
+     - 13
+     - ``inject.outstanding[5]``
+     - ``root_ctrl.rank_write_data[8]``
+   * - power_sched
+     - 928.1
+     - 12
+     - ``root_ctrl.rank_write_index[1]``
+     - ``power_sched.g_beats[2].g_pair[10].lower_first``
+   * - repair_ctrl
+     - 193.2
+     - 22
+     - ``repair_ctrl.word_index[2]``
+     - ``repair_ctrl.word_index[1]``
+   * - tap
+     - 2,079.8
+     - 3
+     - ``tap_bridge.outbound_fifo.storage[0][22]``
+     - ``tap.dr_shift[24]``
+   * - tap_bridge
+     - 940.6
+     - 12
+     - ``core_reset.chain[1]``
+     - ``tap_bridge.outbound_fifo.storage[1][4]``
+   * - ring_router
+     - 413.7
+     - 24
+     - ``g_node[1].node.router.cmd_buffer.forward_index[4]``
+     - ``g_node[1].node.router.cmd_buffer.forward_lead[5]``
+   * - node_ctrl
+     - 682.3
+     - 23
+     - ``g_node[1].node.ctrl.response.word_index[1]``
+     - ``g_node[1].node.ctrl.response.stage_word[22]``
+   * - fail_capture
+     - 632.8
+     - 17
+     - ``g_node[2].node.ctrl.verdict_slot[0]``
+     - ``g_node[2].node.fail_capture.g_slot[1].slot.feedback.free_slots[3]``
+   * - march_seq
+     - 604.0
+     - 23
+     - ``g_node[2].node.g_slice[3].sequencer.op_index[0]``
+     - ``g_node[2].node.g_slice[3].sequencer.next_word[5]``
+   * - mem_wrap
+     - 406.5
+     - 22
+     - ``g_node[2].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[2].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
+   * - glue
+     - 284.1
+     - 24
+     - ``g_node[0].node.ctrl.payload[4]``
+     - ``g_node[0].node.ecc_log.g_slot[2].g_ecc.setting[2]``
+
+Twelve paths missed the clock in earlier runs and were fixed in the RTL.
 
 - The redundancy intake of the 144-bit array decoded its 146-bit syndrome in one clock (-201.2 ps) and
   now takes two, ahead of the one-clock update of the summary.
@@ -389,8 +504,8 @@ Eleven paths missed the clock in earlier runs and were fixed in the RTL.
   the summary update (-25.2 ps at 20 endpoints in the large build). The compare now runs in the second
   decode stage, a clock ahead of the update. The record ahead can only fill free entries in that
   clock, so a free entry is taken to match when the two records have the same row. The glue row,
-  where the intake's endpoints are counted, now has 225.3 ps in the large build and 362.7 ps in the
-  small one.
+  where the intake's endpoints are counted, now has 201.2 ps in the large build, at the intake's
+  summary, and 284.1 ps in the small one.
 - The power scheduler picked through a tree of rank comparisons behind the fit check (-20.8 ps) and now
   compares every pair of ranks a clock ahead.
 - The merge table added a part's count as one 32-bit ripple chain behind the part index (-142.8 ps)
@@ -411,27 +526,33 @@ Eleven paths missed the clock in earlier runs and were fixed in the RTL.
 - The TAP framer's CRC took the word from the inbound FIFO's read pointer in the same clock (-29.1 ps,
   and -83.9 ps in a later run from the parallel framer's header register). The CRC now runs on the
   staged word a clock behind the input, and the CRC word is folded in as it arrives. The framer now
-  has 203.4 ps in the large build and 80.8 ps in the small one.
+  has 85.1 ps in the large build and 234.4 ps in the small one.
 - The egress wrote a port's CRC word into its response buffer straight from the CRC register
   (-9.9 ps at 37 endpoints in the large build). The CRC word is now registered ahead of the buffer,
-  so the buffer's write data always comes from a register. The egress now has 294.5 ps in the large
-  build and 130.4 ps in the small one.
+  so the buffer's write data always comes from a register. The egress now has 229.9 ps in the large
+  build and 318.8 ps in the small one.
 - A first version of that egress fix made the small build miss by 26.2 ps at one endpoint in the
   merge, on a path from the parallel framer's error phase through the egress arbiter's pick and take
   to the merge's output register. A stale response is now taken in the clock after its pick, and the
-  sources' ready comes from the registered source. The merge now has 544.0 ps in the small build.
+  sources' ready comes from the registered source. The merge now has 666.5 ps in the small build.
+- The syndrome log's READ_ECC snapshot registers took their load enable from the node controller's
+  read pulse, late in the decode clock (-10.1 ps in the small build and -95.2 ps in the large one).
+  The snapshot now loads in every clock and holds no entries, and the log presents the entries from
+  its storage in the clock after the read. The log's worst endpoint now has 233.8 ps in the large
+  build and 284.1 ps in the small one.
 
 A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
 unbuffered, or through adders and XOR trees that one run maps into slow chains. A slack within about
 300 ps of zero is therefore not settled by one RTL state, and a change of the constraints redraws
-the netlist in the same way. In the large build this holds for the repair controller (167.7 ps),
-the framer (203.4 ps), the redundancy analysis in the glue row (225.3 ps) and the egress (294.5 ps).
-In the small build it holds for the framer (80.8 ps), the repair controller (124.1 ps), the egress
-(130.4 ps) and the ring router (277.0 ps).
+the netlist in the same way. In the large build this holds for the framer (85.1 ps), the repair
+controller (139.3 ps), the fail capture (185.3 ps), the redundancy analysis in the glue row
+(201.2 ps), the memory wrapper's ECC decode (220.6 ps), the egress (229.9 ps) and the ring router
+(241.7 ps). In the small build it holds for the repair controller (193.2 ps), the framer (234.4 ps)
+and the syndrome log in the glue row (284.1 ps).
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,000 nets
-over the library's slew limit and 265 over its capacitance limit in the large build (2,835 and 50 in
+Depth counts the cells after the launching register. The netlist before layout also has 8,646 nets
+over the library's slew limit and 238 over its capacitance limit in the large build (2,859 and 62 in
 the small build), all of them left to layout's buffering.
 
 Not yet run
