@@ -246,9 +246,10 @@ Weaknesses found by reading or by probes
   before it uses the design's own CRC function, so it checks when the word is written and not the
   polynomial, which the harness checks against zlib on every packet. It has not been shown to fail on
   a planted fault.
-- Synthesis's estimate of the layout leaves 5 ps of the clock in the large build and 12 ps in the
-  small build (``make synth-large``, ``make synth-small``). The small build's layout meets the clock
-  with 751.25 ps at ``WC``, but the large build is not laid out.
+- Synthesis's estimate of the layout leaves 15.1 ps of the clock in both builds (``make synth-large``,
+  ``make synth-small``), on the write into an ECC array's main RAM macro in the large build and on the
+  ECC decode in the small one. The small build's layout meets the clock with 751.25 ps at ``WC``, but
+  the large build is not laid out.
 - The specification gives ``port_in_ready`` as low from the second rising edge of ``clk`` after
   ``rst_n`` falls. The reset synchronizer sets its output asynchronously, so ready falls as soon as
   ``rst_n`` falls, which is within that bound.
@@ -261,8 +262,8 @@ Weaknesses found by reading or by probes
   of the first clock edge.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
-  On the current RTL every node controller endpoint has at least 589.9 ps of slack in the large build
-  and 648.1 ps in the small build (``make synth-large``, ``make synth-small``).
+  On the current RTL every node controller endpoint has at least 495.3 ps of slack in the large build
+  and 682.3 ps in the small build (``make synth-large``, ``make synth-small``).
 - The TAP's capture limits (a snapshot at most 12 rising TCK edges old, STATUS zero for at most 32
   edges after a reset ends) were derived by hand, allowing one edge for each synchronizer to settle.
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
@@ -300,6 +301,6 @@ Weaknesses found by reading or by probes
   large build too. The later naming of the node readout, response and decode words, the fail slot's
   counts and the repair controller's counters was proved the same way, module by module in both
   builds, the fail slot also inside the fail capture, and the whole node again in the small build.
-  That was a one-off check, not a make target. On the final RTL, ``make synth-large`` and
-  ``make synth-small`` give the same cell counts, areas and slacks as before the pass, and
-  ``make gate-small`` passes.
+  That was a one-off check, not a make target. On the RTL right after the pass, ``make synth-large``
+  and ``make synth-small`` gave the same cell counts, areas and slacks as before it, and
+  ``make gate-small`` passed.
