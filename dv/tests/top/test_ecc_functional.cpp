@@ -1130,6 +1130,9 @@ TMB_TEST(ecc_gate_traffic, 200000) {
                std::to_string(irq_clocks) + " clocks");
   harness.check(stats.reads_checked > 1000ull * nodes.size() && irq_clocks > 0,
                 std::to_string(stats.reads_checked) + " reads compared, irq_ecc high in " + std::to_string(irq_clocks) + " clocks");
+  session.finish();
+}
+
 // READ_ECC ACROSS A BURST OF EVENTS
 
 // Four reads of a row with one stuck cell start 0 to 63 clocks after a READ_ECC of its node is handed to
