@@ -1910,10 +1910,11 @@ Its data is not defined either (see Top-level ports). So a repair change never c
 Reads presented from the first clock of a core reset until ``boot_done`` is high give no event, and
 neither does a read presented before a core reset whose data appears within it.
 
-An event is counted in the clock in which it reaches the node's log, at most 3 clocks after the read's
-data appears at the port or the ECC-view read's compare. A READ_ECC or READ_STATUS decoded 3 or more
-clocks after the data of a functional read appeared includes that read's event, and one decoded
-earlier may or may not.
+An event is counted in the clock in which it reaches its array's holding register or is dropped (see
+Counts and log), at most 3 clocks after the read's data appears at the port or the ECC-view read's
+compare. Its entry enters the log from the holding register at the earliest one clock later. A READ_ECC
+or READ_STATUS decoded 3 or more clocks after the data of a functional read appeared includes that
+read's event in its counts, and one decoded earlier may or may not.
 
 Counts and log
 ~~~~~~~~~~~~~~
@@ -2211,7 +2212,8 @@ Where requests meet
      - an event that reaches the log in the clock in which CLEAR_ECC is decoded is kept. It is
        counted after the clear and enters the emptied log
    * - READ_ECC and an event entering the log
-     - whether the READ_ECC returns an entry that enters the log in its decode clock is free
+     - whether the READ_ECC returns an entry that enters the log in its decode clock is free. The
+       counts can include an event whose entry has not yet entered the log
    * - READ_ECC and an acknowledge number not in the log (removed earlier, or not yet logged)
      - nothing is removed, and the response is OK
    * - SET_ECC and a write in its decode clock
