@@ -478,8 +478,7 @@ reset or the clock after, and seeds 2 to 6 each do.
        register one, every later event is counted as not logged, and logging goes on after a drain
    * - ``ecc_read_during_events``
      - four reads of a row with one stuck cell starting 0 to 63 clocks after a READ_ECC is sent, so
-       some READ_ECCs are decoded while the events enter the log. Every answer against the model. On
-       the known-failure list
+       some READ_ECCs are decoded while the events enter the log. Every answer against the model
    * - ``ecc_read_resend``
      - identical events of a row with one stuck cell, read through the TAP with answers dropped and TAP
        resets between reads and under a read in flight, the host acknowledging the last number it

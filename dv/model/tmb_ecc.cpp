@@ -214,32 +214,39 @@ uint32_t ecc_command_status(uint32_t opcode, uint32_t slot_mask, const std::vect
 // NODE STATE
 void EccNodeState::reset() { *this = EccNodeState(ecc_slots); }
 
-void EccNodeState::move_holding() {
+void EccNodeState::move_holding(uint32_t slot_mask) {
   for (int slot = 0; slot < kEccMaxSlots && log.size() < TMB_ECC_LOG_DEPTH; slot++) {
     std::optional<EccEvent>& holding = arrays[slot].holding;
-    if (!holding) continue;
+    if (!holding || !(slot_mask & (1u << slot))) continue;
     log.push_back({next_number, *holding});
     next_number = static_cast<uint16_t>(next_number + 1);
     holding.reset();
   }
 }
 
-void EccNodeState::event(const EccEvent& event) {
+bool EccNodeState::count(const EccEvent& event) {
   EccArrayState& array = arrays[event.slot];
   array.corrected = saturated(array.corrected + event.corrected_words());
   array.uncorrectable = saturated(array.uncorrectable + event.uncorrectable_words());
   if (event.uncorrectable_words() && !array.first_uncorrectable) array.first_uncorrectable = event;
-  if (!event.test && !log_functional) return;
+  if (!event.test && !log_functional) return false;
 
   // The holding register moves in this clock when the log has room
   move_holding();
   if (array.holding) {
     array.not_logged = saturated(array.not_logged + 1u);
-    return;
+    return false;
   }
   array.holding = event;
+  return true;
+}
+
+void EccNodeState::event(const EccEvent& event) {
+  count(event);
   move_holding();
 }
+
+void EccNodeState::settle(uint32_t slot_mask) { move_holding(slot_mask); }
 
 Bits EccNodeState::write(int slot, bool test_write) {
   EccInjection& injection = arrays[slot].injection;

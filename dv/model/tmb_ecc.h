@@ -125,16 +125,22 @@ class EccNodeState {
   uint16_t threshold = 0;
 
   void reset();
-  // An event that reaches the log
+  // An event counted in the clock it reaches its holding register, whose entry then waits there for
+  // settle or a later step. True when it took the register, false when it was dropped or not logged.
+  bool count(const EccEvent& event);
+  // An event counted and its entry moved into the log in the same step
   void event(const EccEvent& event);
+  // The held entries of the masked arrays enter the log while it has room
+  void settle(uint32_t slot_mask);
   // A write that the array's injection applies to or not: the stored columns to invert. A next-write
   // setting is taken by it.
   Bits write(int slot, bool test_write);
   // Commands in their decode clock, parameters already checked
   void set(uint32_t slot_mask, uint32_t word0, uint32_t word1);
   void clear(uint32_t slot_mask);
-  // READ_ECC response payload. With late_entry a held event that the acknowledge makes room for enters
-  // the log ahead of the read, which the specification leaves free.
+  // READ_ECC response payload. With late_entry the held events that have room, also room that the
+  // acknowledge makes, enter the log ahead of the read, in its decode clock, which the specification
+  // leaves free.
   std::vector<uint32_t> read(int slot, uint32_t word0, bool late_entry);
   bool alarm() const;
   bool any_uncorrectable() const;
@@ -144,7 +150,7 @@ class EccNodeState {
   size_t hash() const;
 
  private:
-  void move_holding();
+  void move_holding(uint32_t slot_mask = ~0u);
 };
 
 }  // namespace tmb

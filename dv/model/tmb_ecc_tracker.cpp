@@ -42,6 +42,12 @@ void EccTracker::close_run(int array, uint64_t high) {
       if (item.run == array && item.high == kOpenEnd) item.high = high;
     }
   }
+  for (Hypothesis& hypothesis : hypotheses_) {
+    for (int slot = 0; slot < kEccMaxSlots; slot++) {
+      if (hypothesis.held_run[slot] != array || hypothesis.held_high[slot] != kOpenEnd) continue;
+      hypothesis.held_high[slot] = high;
+    }
+  }
 }
 
 void EccTracker::cut_run(int array, uint64_t position, uint64_t high) {
@@ -170,7 +176,11 @@ void EccTracker::apply_events(std::vector<Hypothesis>& out, const Hypothesis& fr
     for (const Hypothesis& hypothesis : current) {
       for (const std::vector<EccEvent>& alternative : item.alternatives) {
         Hypothesis branch = hypothesis;
-        for (const EccEvent& event : alternative) branch.state.event(event);
+        for (const EccEvent& event : alternative) {
+          if (!branch.state.count(event)) continue;
+          branch.held_high[event.slot] = item.high;
+          branch.held_run[event.slot] = item.run;
+        }
         branch.event_position = position + 1;
         next.push_back(std::move(branch));
       }
@@ -179,9 +189,8 @@ void EccTracker::apply_events(std::vector<Hypothesis>& out, const Hypothesis& fr
     // Alternatives that end in one state are one hypothesis
     std::vector<Hypothesis> unique;
     for (Hypothesis& hypothesis : current) {
-      const bool seen = std::any_of(unique.begin(), unique.end(), [&](const Hypothesis& other) {
-        return other.state == hypothesis.state;
-      });
+      const bool seen =
+          std::any_of(unique.begin(), unique.end(), [&](const Hypothesis& other) { return other == hypothesis; });
       if (!seen) unique.push_back(std::move(hypothesis));
     }
     current.swap(unique);
@@ -199,9 +208,7 @@ void EccTracker::keep(std::vector<Hypothesis> next, const std::string& where) {
     std::vector<size_t>& bucket = buckets[key];
     bool found = false;
     for (size_t index : bucket) {
-      const Hypothesis& other = unique[index];
-      if (other.event_position == hypothesis.event_position && other.write_position == hypothesis.write_position &&
-          other.state == hypothesis.state) {
+      if (unique[index] == hypothesis) {
         found = true;
         break;
       }
@@ -285,6 +292,30 @@ void EccTracker::advance(uint64_t now) {
     return;
   }
   keep(std::move(next), "cycle " + std::to_string(now));
+}
+
+// An event's entry enters the log from its holding register at the earliest in the clock after the
+// event is counted, and later only while the log is full or other holding registers go first, one per
+// clock in turn. At a decode from decode_low on, an entry whose event was counted too early to be held
+// has entered the log when there is room. One that can still be held has entered or not, and with
+// branch both are kept. Without it the entry stays held, for a command that neither reads nor empties
+// the log, so that the two never split the placements.
+void EccTracker::settle(std::vector<Hypothesis>& out, const Hypothesis& from, uint64_t decode_low, bool branch) const {
+  const uint64_t turn = static_cast<uint64_t>(__builtin_popcount(ecc_slots_));
+  uint32_t entered = 0;
+  uint32_t open = 0;
+  for (int slot = 0; slot < kEccMaxSlots; slot++) {
+    if (!from.state.arrays[slot].holding) continue;
+    const uint64_t high = from.held_high[slot];
+    (high != kOpenEnd && high + turn < decode_low ? entered : open) |= 1u << slot;
+  }
+  if (!branch) open = 0;
+  for (uint32_t subset = open;; subset = (subset - 1) & open) {
+    Hypothesis settled = from;
+    settled.state.settle(entered | subset);
+    out.push_back(std::move(settled));
+    if (subset == 0) break;
+  }
 }
 
 // COMMANDS
@@ -420,7 +451,7 @@ bool EccTracker::resolve_front() {
       continue;
     }
 
-    auto place = [&](Hypothesis branch) {
+    auto place_settled = [&](Hypothesis branch) {
       bool alive = true;
       while (alive && branch.write_position < write_forced) {
         alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
@@ -433,6 +464,11 @@ bool EccTracker::resolve_front() {
         alive = apply_write(branch, writes_[branch.write_position - write_base_], &why);
         branch.write_position++;
       }
+    };
+    auto place = [&](const Hypothesis& start) {
+      std::vector<Hypothesis> settled;
+      settle(settled, start, command.low, opcode == TMB_OP_READ_ECC || opcode == TMB_OP_CLEAR_ECC);
+      for (Hypothesis& branch : settled) place_settled(std::move(branch));
     };
     for (uint64_t event_position = event_forced;; event_position++) {
       for (const Hypothesis& start : partial) place(start);

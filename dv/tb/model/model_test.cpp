@@ -422,6 +422,38 @@ static void ecc_tracker_cases() {
     check(!tracker.take_errors().empty(), "tracker: an event that cannot have come before the answer is refused");
   }
 
+  // An event counted in cycle 100 waits a clock in its holding register. A READ_ECC decoded from 101 on
+  // may count it without its entry and without its number, one decoded from 102 on must return it, and
+  // no READ_ECC gives its number without returning it.
+  auto held_read = [&](uint64_t queued, int variant) {
+    EccTracker tracker(0, 1u << 2);
+    tracker.add_event(tracked_event(100, 100, 0));
+    const uint64_t id = tracker.add_command(Packet::request(route, TMB_OP_READ_ECC, 0, {0}), queued);
+    EccNodeState state(1u << 2);
+    state.count(ecc_event(0, TMB_ECC_CORRECTED));
+    if (variant > 0) state.settle(1u << 2);
+    std::vector<uint32_t> words = state.read(2, 0, false);
+    if (variant == 2) {
+      words.resize(6);
+      words[0] &= ~0xFFu;
+    }
+    tracker.answer(id, Packet::response(0, TMB_OP_READ_ECC, 0, TMB_ST_OK, words), 130);
+    return tracker.take_errors().empty();
+  };
+  check(held_read(101, 0) && held_read(101, 1) && !held_read(101, 2),
+        "tracker: a READ_ECC in the clock after an event may count it before its entry enters the log");
+  check(!held_read(102, 0) && held_read(102, 1) && !held_read(102, 2),
+        "tracker: a READ_ECC two clocks after an event returns its entry");
+  {
+    EccTracker tracker(0, 1u << 2);
+    tracker.add_event(tracked_event(100, 100, 0));
+    const uint64_t id = tracker.add_command(Packet::request(route, TMB_OP_SET_ECC, 0, {1, 0}), 101);
+    tracker.answer(id, Packet::response(0, TMB_OP_SET_ECC, 0, TMB_ST_OK, {4, 1}), 110);
+    tracker.advance(120);
+    check(tracker.take_errors().empty() && tracker.settled(),
+          "tracker: a SET_ECC while an entry may still be held leaves one placement");
+  }
+
   // SET_ECC arms a next-write injection somewhere between 100 and 125: exactly one later write inverts
   for (int variant = 0; variant < 3; variant++) {
     EccTracker tracker(0, 1u << 2);
