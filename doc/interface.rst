@@ -2209,8 +2209,9 @@ Where requests meet
        transaction had not begun keep what they held. Boot's first read waits until ``fuse_busy`` is
        low
    * - an event and CLEAR_ECC
-     - an event that reaches the log in the clock in which CLEAR_ECC is decoded is kept. It is
-       counted after the clear and enters the emptied log
+     - an event that reaches its holding register in the clock in which CLEAR_ECC is decoded is
+       kept. It is counted after the clear and enters the emptied log. An event still in a masked
+       array's holding register in that clock is emptied with it and takes no event number
    * - READ_ECC and an event entering the log
      - whether the READ_ECC returns an entry that enters the log in its decode clock is free. The
        counts can include an event whose entry has not yet entered the log
