@@ -582,8 +582,11 @@ proved equal to it module by module and give the same synthesis results.
      - 99.88% of the exhaustive solver, and all 1,314 solver-repairable maps of 2,000 open maps
      - ``make test-ra-long``
 
-The last ``make test-top-long`` passed 125 runs with one known failure
-(``scan_efficiency_status_reads``) in 63 minutes on 6 cores.
+The last run of the long list was the one inside ``make coverage-long`` on the ECC RTL, on the
+coverage builds: 147 runs passed and one failed as listed (``scan_efficiency_status_reads``). The
+figures of the table above that come from ``make test-top-long`` are those of that run. The list was
+last run on plain builds before the ECC addition (125 runs, the same known failure, 63 minutes on 6
+cores).
 
 Formal proofs
 -------------
@@ -1007,15 +1010,19 @@ Sign-off simulation
 -------------------
 
 These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
-team's simulator with every bound checker, passed the whole CI list of the small build
-(``make sim-checkers-ci``), and the large build's former CI list, since cut to the tests of what only
-the large build has, passed once in the same way. Both runs were made before the latest changes to
-the redundancy intake and the egress, and have not been repeated on the current RTL. The small build's
-synthesized netlist passes ``smoke`` and ``diag_full_rate`` in the harness with the PDK's cell models
-and behavioural macro models (``make gate-small``). Started from X in four-state simulation with both
-resets held and released, the netlist leaves reset with every control output known and finishes boot.
-At gate level the checkers and the DPI RAM models are absent, so fault-injection tests do not run
-there. The large build's netlist has not been simulated.
+team's simulator with every bound checker, passed all 103 runs of the small build's CI list on the ECC
+RTL (``make sim-checkers-ci``), with no assertion message in the log. That run came before
+``ecc_read_during_events`` joined the list and before the stimuli added for the ECC cover points. The
+large build's former CI list passed in the same way once, before the ECC addition.
+
+The small build's synthesized netlist, the one that was laid out, passes ``smoke``,
+``diag_full_rate`` and ``ecc_gate_traffic`` in the harness with the PDK's cell models and behavioural
+macro models (``make gate-small``). ``ecc_gate_traffic`` drives functional ECC traffic with injected
+single and double errors and checks every read, count and log entry against the model. Started from X
+in four-state simulation with both resets held and released, the netlist leaves reset with every
+control output known and finishes boot 2,334 clocks after reset. At gate level the checkers and the
+DPI RAM models are absent, so fault-injection tests do not run there, and the model bridge keeps the
+arrays' contents in the model's own memories. The large build's netlist has not been simulated.
 
 Coverage
 --------
