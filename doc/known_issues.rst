@@ -10,9 +10,14 @@ ECC-protected arrays
 
 The ECC addition is built as the specification states, and these points are open.
 
-- Not run on the ECC RTL: ``make gate-small``, ``make test-top-long``, ``make coverage-long``,
-  ``make sim-checkers`` and a whole ``.ci/run`` before this release. The top-level CI list of the
-  small build and the ECC tests of both builds ran on the final RTL.
+- ``make test-top-long`` ran on the ECC RTL only inside ``make coverage-long``, on the coverage
+  builds (147 runs passed, one known failure). It has not been run on plain builds since the ECC
+  addition. That run, and the checkers' run of the CI list (``make sim-checkers-ci``), came before
+  ``ecc_read_during_events`` and the stimuli added for the ECC cover points, which ran on the large
+  coverage build on their own afterwards.
+- The model accepts either outcome for an event that leaves its holding register in the decode clock
+  of a CLEAR_ECC of its array: entered into the log and erased with it (its event number used), or
+  emptied from the holding register (no number), where the specification allows only the second.
 - The new mutant draw has no row on the node decode's ECC refusals, the wrapper's window without events
   across a repair change, the holding registers, the round robin, the acknowledge or the one-shot
   injection.
@@ -35,11 +40,10 @@ Sign-off not complete
   can end open again on a busy machine, and ``make pnr`` then fails.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
-- The team simulator's runs of the top-level lists with every bound checker (``make sim-checkers``,
-  ``make sim-checkers-ci``) were made before the latest changes to the redundancy intake and the
-  egress, and have not been repeated on the current RTL.
-- Gate-level simulation covers the small build only. The netlist of the current RTL from
-  ``make synth-small`` passes ``smoke`` and ``diag_full_rate`` in the harness and leaves reset from X
+- The team simulator's run of the large build's CI list with every bound checker was made before the
+  ECC addition and has not been repeated. ``make sim-checkers-ci`` covers the small build.
+- Gate-level simulation covers the small build only. The netlist that ``make pnr`` synthesized and
+  laid out passes ``smoke``, ``diag_full_rate`` and ``ecc_gate_traffic`` in the harness and leaves reset from X
   with every control output known and boot done (``make gate-small``, see tools/README.rst). The
   large build's netlist has not been simulated. At gate level the harness cannot find the RAMs by
   their hierarchy, so fault-injection tests do not run there, and the bound checkers are absent.
@@ -152,11 +156,9 @@ Tests
   reach of a wall-clock limit of 1,800 s on a machine loaded about twice over. All three now run on
   the large build in the long list only, and the limit is 3,600 s.
 - The large build's coverage is not measured in CI. Its CI list leaves 29 cover points unhit that its
-  former list reached, so its figures come from ``make coverage-long`` over the CI and long lists,
-  which has not run. The long list alone took 63 minutes of wall time and about 16,200 s of
-  processor time on 6 cores on plain builds (``make test-top-long``), and its run on coverage builds
-  together with the CI list did not fit beside the other sign-off runs. CI reports the small build
-  alone.
+  former list reached, so its figures come from ``make coverage-long`` over the CI and long lists, which
+  took 100 minutes of wall time and about 28,900 s of processor time on a machine shared with other
+  sign-off runs. CI reports the small build alone.
 - No CI test loads 512-bit chains on the large build. Its CI scan tests use chains of 1, 13 and 64
   vectors, and the 512-bit pattern set runs only in ``scan_efficiency`` in the long list.
 - Cover points that no test hits are listed in ``dv/coverage/known_misses.txt`` with their reasons.

@@ -1080,10 +1080,13 @@ It still fails that build's report when it is absent from that build's data. A n
 be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
 and the reason, and is then printed as a known miss.
 
-The figures below come from ``make coverage-report`` on the data of ``make test COVERAGE=1`` in the
-8-core run of ``.ci/run`` above (5,310 checks passed). The 2-core run gave the same figures. That run
-came before the ECC cover points were listed, and the report has not been run over the whole CI list
-since.
+The small build's figures below come from ``make coverage-report`` on the data of ``make test
+COVERAGE=1`` in the 8-core run of ``.ci/run`` on the final tree (5,591 checks passed). The large
+build's come from ``make coverage-long`` on the ECC RTL: its test stage and long list ran before the
+stimuli added for the ECC cover points, so ``ecc_inject``, ``ecc_refusals``, ``ecc_tap_reset``,
+``ecc_read_during_events`` and ``ecc_gate_traffic`` were then run again on the large coverage build
+from the final tree, their data replacing that of their first runs, and the report was made over all
+of it.
 
 .. list-table::
    :header-rows: 1
@@ -1094,13 +1097,18 @@ since.
      - cover points hit
      - known misses
    * - small
-     - 98.76% (795 of 805)
-     - 97.61% (1,468 of 1,504)
-     - 231 of 234
+     - 98.17% (860 of 876)
+     - 97.60% (1,586 of 1,625)
+     - 291 of 294
      - 3
+   * - large
+     - 98.17% (860 of 876)
+     - 97.78% (1,589 of 1,625)
+     - 291 of 295
+     - 4
 
-The large build is reported only by ``make coverage-long``, which has not been run, as the known
-issues say.
+The point that the large build alone elaborates (``cp_both_words`` of the syndrome log) is not
+checked in the small build's report.
 
 Cover points
 ------------

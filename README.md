@@ -158,7 +158,7 @@ with no recorded figure says so.
 | scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
 | full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | met. 100.1% at the reset budget of 2048, 100.2% at 1000 and 100.6% at 4096 | `make test-top-long` (`full_run_bound`) |
 | lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI runs lint and elab passed and the tests passed 5,310 checks. In the long list `scan_efficiency_status_reads` fails, for the scan target below (listed) | `make lint`, `make elab`, `make test` |
-| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met on the small build in CI: 98.76% of lines (795 of 805) and 97.61% of branches (1,468 of 1,504), 231 of 234 cover points hit and the 3 others listed as known misses. The large build's `make coverage-long` has not run (listed) | `make coverage`, `make coverage-long` |
+| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met. Small build in CI: 98.17% of lines (860 of 876) and 97.60% of branches (1,586 of 1,625), 291 of 294 cover points hit and the 3 others listed as known misses. Large build over the CI and long lists: 98.17% of lines and 97.78% of branches (1,589 of 1,625), 291 of 295 points hit and 4 known misses | `make coverage`, `make coverage-long` |
 | formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 28 proofs of the CI list passed in the last CI run (depths in doc/formal.rst). `make formal-long` passed 9 of 9 with the ECC arrays, among them `ring_router:path_small` to depth 16 in 638 s and `ring_router:tails_deep` to depth 20 in 550 s | `make formal`, `make formal-long` |
 | mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 45 rows: 39 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate) | `make mutants` |
 | protocol models | each model within five minutes | the ring model took 250 s of its 300 s limit (4,477,587 states) and the pipeline model 60 s (902,427 states), with `rumur` installed by the target. Both models' results are in doc/protocol_models.rst | `make model` |
