@@ -944,12 +944,13 @@ The longer runs stay outside CI:
   their full counts,
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
-Two runs of ``.ci/run`` on clean clones with an empty home folder gave the figures below, one on all
-8 cores of the machine with nothing else running, and one pinned to 2 cores (``taskset -c 0,1``) while
-the long targets ran on the other cores. Both ran the same lists and RTL, apart from renames in the
-RTL that came after the 2-core run. Each aim is met: 19 minutes 19 s on 8 cores against half an hour,
-80 minutes 6 s on 2 cores against 90 minutes, and the stages' processor time adds up to 8,346 s and
-8,828 s against 9,000 s.
+The last run of ``.ci/run``, on a clean clone of the final tree with an empty home folder, used all 8
+cores of the machine while the team simulator's run of the CI list and a rebuild of the large coverage
+model (at the lowest priority) shared them. It took 22 minutes 31 s against half an hour, and its
+stages' processor time adds up to 8,195 s against 9,000 s. The 2-core column comes from the run
+pinned to 2 cores (``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. The ECC
+tests, the new slice shapes and mutant rows M53 to M60 added about 900 s of processor time to the
+test and mutant stages since, and the 2-core run has not been repeated.
 
 .. list-table:: CI stages, wall and processor seconds
    :header-rows: 1
@@ -958,53 +959,52 @@ RTL that came after the 2-core run. Each aim is met: 19 minutes 19 s on 8 cores 
      - result
      - 8 cores, wall
      - 8 cores, processor
-     - 2 cores, wall
-     - 2 cores, processor
+     - 2 cores before the ECC addition, wall
+     - 2 cores before the ECC addition, processor
    * - lint
      - pass
-     - 158
-     - 94
+     - 152
+     - 88
      - 66
      - 86
    * - elab
      - pass
-     - 12
-     - 4
+     - 5
+     - 3
      - 4
      - 4
    * - test
-     - pass, 5,310 checks
-     - 917
-     - 6,244
+     - pass, 5,591 checks
+     - 915
+     - 6,175
      - 3,655
      - 6,688
    * - coverage-report
-     - pass, small build 98.76% of lines, 97.61% of branches, 231 of 234 cover points and 3 known misses
+     - pass, small build 98.17% of lines, 97.60% of branches, 291 of 294 cover points and 3 known misses
      - 16
-     - 17
+     - 16
      - 16
      - 17
    * - formal
-     - pass, 28 proofs
-     - 703
-     - 495
+     - pass, 29 proofs
+     - 552
+     - 368
      - 244
      - 478
    * - mutants
-     - pass, 45 rows: 39 killed, 4 proved equivalent, 2 waived
-     - 242
-     - 1,491
+     - pass, 53 rows: 47 killed, 4 proved equivalent, 2 waived
+     - 436
+     - 1,546
      - 821
      - 1,555
 
 On 8 cores lint, elab and the proofs run one after another beside the tests, so their wall times
-overlap the test stage's. In the test stage the top-level tests took 4,325 s of processor time on
-8 cores and 4,870 s on 2 cores, about 1,900 s of it for the two coverage models' builds. The TAP
-bench took 544 s and 508 s, the slice bench 522 s and 453 s, and the other benches about 850 s
-together. The longest top-level test ran 248 s of its 3,600 s limit on 2 cores, and the longest
-proof 87 s. The earlier run on 2 cores, before
-the assertion-control answers were kept and the mutants reused the test stage's builds, took 104
-minutes 20 s and 11,723 s of processor time.
+overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,285 s of
+processor time, the slice bench 946 s, the TAP bench 386 s and the other benches 558 s together. The
+longest top-level test, ``ecc_view_march_c`` on the large build, ran 242 s of its 3,600 s limit, and
+the longest proof (``power_sched:reach``) 81 s. Before the ECC addition the top-level tests took
+4,870 s on 2 cores, and an earlier 2-core run, before the assertion-control answers were kept and the
+mutants reused the test stage's builds, took 104 minutes 20 s and 11,723 s of processor time.
 
 Sign-off simulation
 -------------------
