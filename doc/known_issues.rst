@@ -15,6 +15,9 @@ The ECC addition is built as the specification states, and these points are open
   addition. That run, and the checkers' run of the CI list (``make sim-checkers-ci``), came before
   ``ecc_read_during_events`` and the stimuli added for the ECC cover points, which ran on the large
   coverage build on their own afterwards.
+- ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
+  minutes 6 s against 90 minutes, and the ECC tests, slice shapes and mutant rows added about 900 s of
+  processor time since (8,195 s in all on 8 cores), so the 2-core run may now come close to its limit.
 - The model accepts either outcome for an event that leaves its holding register in the decode clock
   of a CLEAR_ECC of its array: entered into the log and erased with it (its event number used), or
   emptied from the holding register (no number), where the specification allows only the second.
