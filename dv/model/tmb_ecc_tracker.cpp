@@ -178,6 +178,7 @@ void EccTracker::apply_events(std::vector<Hypothesis>& out, const Hypothesis& fr
         Hypothesis branch = hypothesis;
         for (const EccEvent& event : alternative) {
           if (!branch.state.count(event)) continue;
+          branch.held_low[event.slot] = item.low;
           branch.held_high[event.slot] = item.high;
           branch.held_run[event.slot] = item.run;
         }
@@ -300,14 +301,23 @@ void EccTracker::advance(uint64_t now) {
 // has entered the log when there is room. One that can still be held has entered or not, and with
 // branch both are kept. Without it the entry stays held, for a command that neither reads nor empties
 // the log, so that the two never split the placements.
-void EccTracker::settle(std::vector<Hypothesis>& out, const Hypothesis& from, uint64_t decode_low, bool branch) const {
+// The decode comes before decode_high. A CLEAR_ECC empties the held entry of a masked array
+// (emptied_mask) that is still held in its decode clock, and no number is taken, so such an entry has
+// entered only when the clock after its earliest count can come before the last decode clock.
+void EccTracker::settle(std::vector<Hypothesis>& out, const Hypothesis& from, uint64_t decode_low, uint64_t decode_high,
+                        bool branch, uint32_t emptied_mask) const {
   const uint64_t turn = static_cast<uint64_t>(__builtin_popcount(ecc_slots_));
   uint32_t entered = 0;
   uint32_t open = 0;
   for (int slot = 0; slot < kEccMaxSlots; slot++) {
     if (!from.state.arrays[slot].holding) continue;
+    const uint32_t bit = 1u << slot;
     const uint64_t high = from.held_high[slot];
-    (high != kOpenEnd && high + turn < decode_low ? entered : open) |= 1u << slot;
+    if (high != kOpenEnd && high + turn < decode_low) {
+      entered |= bit;
+    } else if (!(emptied_mask & bit) || from.held_low[slot] + 2 < decode_high) {
+      open |= bit;
+    }
   }
   if (!branch) open = 0;
   for (uint32_t subset = open;; subset = (subset - 1) & open) {
@@ -467,7 +477,8 @@ bool EccTracker::resolve_front() {
     };
     auto place = [&](const Hypothesis& start) {
       std::vector<Hypothesis> settled;
-      settle(settled, start, command.low, opcode == TMB_OP_READ_ECC || opcode == TMB_OP_CLEAR_ECC);
+      settle(settled, start, command.low, command.high, opcode == TMB_OP_READ_ECC || opcode == TMB_OP_CLEAR_ECC,
+             opcode == TMB_OP_CLEAR_ECC ? mask : 0u);
       for (Hypothesis& branch : settled) place_settled(std::move(branch));
     };
     for (uint64_t event_position = event_forced;; event_position++) {

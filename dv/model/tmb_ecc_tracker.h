@@ -96,16 +96,19 @@ class EccTracker {
     EccNodeState state;
     uint64_t event_position = 0;  // absolute index of the next event item
     uint64_t write_position = 0;
-    // Per array, the last clock in which the event in its holding register can have been counted, and
-    // the ECC-view run it came from, until that run's end is known
+    // Per array, the first and the last clock in which the event in its holding register can have been
+    // counted, and the ECC-view run it came from, until that run's end is known
+    std::array<uint64_t, kEccMaxSlots> held_low{};
     std::array<uint64_t, kEccMaxSlots> held_high{};
     std::array<int, kEccMaxSlots> held_run{-1, -1, -1, -1};
     bool operator==(const Hypothesis& other) const {
       return event_position == other.event_position && write_position == other.write_position &&
-             held_high == other.held_high && held_run == other.held_run && state == other.state;
+             held_low == other.held_low && held_high == other.held_high && held_run == other.held_run &&
+             state == other.state;
     }
   };
-  void settle(std::vector<Hypothesis>& out, const Hypothesis& from, uint64_t decode_low, bool branch) const;
+  void settle(std::vector<Hypothesis>& out, const Hypothesis& from, uint64_t decode_low, uint64_t decode_high,
+              bool branch, uint32_t emptied_mask) const;
   bool resolve_front();
   bool apply_write(Hypothesis& hypothesis, const EccItem& item, std::string* why) const;
   void apply_events(std::vector<Hypothesis>& out, const Hypothesis& from, uint64_t up_to) const;

@@ -524,6 +524,27 @@ static void ecc_tracker_cases() {
     check(open && tracker.take_errors().empty() && tracker.settled() && tracker.state().next_number == 8,
           "tracker: the READ_ECC after a CLEAR_ECC fixes which events came before the clear");
   }
+
+  // An event counted in cycle 100 and a CLEAR_ECC decoded in 101 (answered at 102) or in 102 (answered
+  // at 103). In 101 the entry is still held and is emptied without a number, so the READ_ECC behind the
+  // clear shows the next number 0. In 102 the entry entered the log in 101 and took number 0.
+  auto held_clear = [&](uint64_t decode, bool numbered) {
+    EccTracker tracker(0, 1u << 2);
+    tracker.add_event(tracked_event(100, 100, 0));
+    const uint64_t clear = tracker.add_command(Packet::request(route, TMB_OP_CLEAR_ECC, 0, {}), decode);
+    const uint64_t read = tracker.add_command(Packet::request(route, TMB_OP_READ_ECC, 0, {0}), decode + 5);
+    tracker.answer(clear, Packet::response(0, TMB_OP_CLEAR_ECC, 0, TMB_ST_OK, {4, 1}), decode + 1);
+    EccNodeState state(1u << 2);
+    if (numbered) state.event(ecc_event(0, TMB_ECC_CORRECTED));
+    state.clear(1u << 2);
+    tracker.answer(read, read_response(state), decode + 20);
+    tracker.advance(decode + 40);
+    return tracker.take_errors().empty() && tracker.settled() && tracker.state().next_number == (numbered ? 1 : 0);
+  };
+  check(held_clear(101, false) && !held_clear(101, true),
+        "tracker: an entry still held in the decode clock of CLEAR_ECC is emptied and takes no number");
+  check(held_clear(102, true) && !held_clear(102, false),
+        "tracker: an entry that entered the log before the decode clock of CLEAR_ECC keeps its number");
 }
 
 static void crc_cases() {
