@@ -18,9 +18,12 @@ The ECC addition is built as the specification states, and these points are open
 - ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
   minutes 6 s against 90 minutes, and the ECC tests, slice shapes and mutant rows added about 900 s of
   processor time since (8,195 s in all on 8 cores), so the 2-core run may now come close to its limit.
-- The model accepts either outcome for an event that leaves its holding register in the decode clock
-  of a CLEAR_ECC of its array: entered into the log and erased with it (its event number used), or
-  emptied from the holding register (no number), where the specification allows only the second.
+- The model's event placement around a command is looser than the specification in two corners.
+  An event placed before a command may be counted as late as the clock before its response, one clock
+  later than an event the specification keeps and counts after a CLEAR_ECC decoded in that clock. And
+  when a new event is counted, every held entry moves into the log in the model, even one counted in
+  the same clock, although an entry enters the log at the earliest in the clock after its count. The
+  second needs two ECC arrays in one node, which neither build has.
 - The new mutant draw has no row on the node decode's ECC refusals, the wrapper's window without events
   across a repair change, the holding registers, the round robin, the acknowledge or the one-shot
   injection.
