@@ -10,11 +10,8 @@ ECC-protected arrays
 
 The ECC addition is built as the specification states, and these points are open.
 
-- ``make test-top-long`` ran on the ECC RTL only inside ``make coverage-long``, on the coverage
-  builds (147 runs passed, one known failure). It has not been run on plain builds since the ECC
-  addition. That run, and the checkers' run of the CI list (``make sim-checkers-ci``), came before
-  ``ecc_read_during_events`` and the stimuli added for the ECC cover points, which ran on the large
-  coverage build on their own afterwards.
+- The checkers' run of the small build's CI list (``make sim-checkers-ci``) came before
+  ``ecc_read_during_events`` and the stimuli added for the ECC cover points.
 - ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
   minutes 6 s against 90 minutes, and the ECC tests, slice shapes and mutant rows added about 900 s of
   processor time since (8,195 s in all on 8 cores), so the 2-core run may now come close to its limit.

@@ -582,11 +582,12 @@ proved equal to it module by module and give the same synthesis results.
      - 99.88% of the exhaustive solver, and all 1,314 solver-repairable maps of 2,000 open maps
      - ``make test-ra-long``
 
-The last run of the long list was the one inside ``make coverage-long`` on the ECC RTL, on the
-coverage builds: 147 runs passed and one failed as listed (``scan_efficiency_status_reads``). The
-figures of the table above that come from ``make test-top-long`` are those of that run. The list was
-last run on plain builds before the ECC addition (125 runs, the same known failure, 63 minutes on 6
-cores).
+The last ``make test-top-long`` on plain builds, on the ECC RTL with every test of the final lists,
+passed 149 runs with one known failure (``scan_efficiency_status_reads``) in 34 minutes 18 s on 8
+cores and about 12,500 s of processor time. The model's CLEAR_ECC rule was made exact after that run,
+and the ECC tests were run again on both builds. The run of the long list inside ``make
+coverage-long``, on the coverage builds, passed 147 runs with the same known failure, and the figures
+of the table above that come from ``make test-top-long`` were the same in both runs.
 
 Formal proofs
 -------------
