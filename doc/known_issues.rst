@@ -14,7 +14,7 @@ The ECC addition is built as the specification states, and these points are open
   ``ecc_read_during_events`` and the stimuli added for the ECC cover points.
 - ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
   minutes 6 s against 90 minutes, and the ECC tests, slice shapes and mutant rows added about 900 s of
-  processor time since (8,195 s in all on 8 cores), so the 2-core run may now come close to its limit.
+  processor time since (8,310 s in all on 8 cores), so the 2-core run may now come close to its limit.
 - The model's event placement around a command is looser than the specification in two corners.
   An event placed before a command may be counted as late as the clock before its response, one clock
   later than an event the specification keeps and counts after a CLEAR_ECC decoded in that clock. And

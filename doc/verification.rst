@@ -945,13 +945,12 @@ The longer runs stay outside CI:
   their full counts,
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
-The last run of ``.ci/run``, on a clean clone of the final tree with an empty home folder, used all 8
-cores of the machine while the team simulator's run of the CI list and a rebuild of the large coverage
-model (at the lowest priority) shared them. It took 22 minutes 31 s against half an hour, and its
-stages' processor time adds up to 8,195 s against 9,000 s. The 2-core column comes from the run
-pinned to 2 cores (``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. The ECC
-tests, the new slice shapes and mutant rows M53 to M60 added about 900 s of processor time to the
-test and mutant stages since, and the 2-core run has not been repeated.
+The last run of ``.ci/run``, on a clean clone of the final tree with an empty home folder, had all 8
+cores of the machine to itself. It took 22 minutes 40 s against half an hour, and its stages'
+processor time adds up to 8,310 s against 9,000 s. The 2-core column comes from the run pinned to 2
+cores (``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. The ECC tests, the new
+slice shapes and mutant rows M53 to M60 added about 900 s of processor time to the test and mutant
+stages since, and the 2-core run has not been repeated.
 
 .. list-table:: CI stages, wall and processor seconds
    :header-rows: 1
@@ -964,20 +963,20 @@ test and mutant stages since, and the 2-core run has not been repeated.
      - 2 cores before the ECC addition, processor
    * - lint
      - pass
-     - 152
-     - 88
+     - 115
+     - 70
      - 66
      - 86
    * - elab
      - pass
-     - 5
-     - 3
+     - 4
+     - 2
      - 4
      - 4
    * - test
-     - pass, 5,591 checks
-     - 915
-     - 6,175
+     - pass, 5,593 checks
+     - 895
+     - 6,085
      - 3,655
      - 6,688
    * - coverage-report
@@ -988,22 +987,21 @@ test and mutant stages since, and the 2-core run has not been repeated.
      - 17
    * - formal
      - pass, 29 proofs
-     - 552
-     - 368
+     - 530
+     - 349
      - 244
      - 478
    * - mutants
      - pass, 53 rows: 47 killed, 4 proved equivalent, 2 waived
-     - 436
-     - 1,546
+     - 465
+     - 1,788
      - 821
      - 1,555
 
 On 8 cores lint, elab and the proofs run one after another beside the tests, so their wall times
-overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,285 s of
-processor time, the slice bench 946 s, the TAP bench 386 s and the other benches 558 s together. The
-longest top-level test, ``ecc_view_march_c`` on the large build, ran 242 s of its 3,600 s limit, and
-the longest proof (``power_sched:reach``) 81 s. Before the ECC addition the top-level tests took
+overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,245 s
+of processor time and the slice bench 992 s. The longest top-level test, ``ecc_view_march_c`` on the
+large build, ran 262 s of its 3,600 s limit, and the longest proof (``power_sched:reach``) 83 s. Before the ECC addition the top-level tests took
 4,870 s on 2 cores, and an earlier 2-core run, before the assertion-control answers were kept and the
 mutants reused the test stage's builds, took 104 minutes 20 s and 11,723 s of processor time.
 
@@ -1082,7 +1080,7 @@ be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the
 and the reason, and is then printed as a known miss.
 
 The small build's figures below come from ``make coverage-report`` on the data of ``make test
-COVERAGE=1`` in the 8-core run of ``.ci/run`` on the final tree (5,591 checks passed). The large
+COVERAGE=1`` in the 8-core run of ``.ci/run`` on the final tree (5,593 checks passed). The large
 build's come from ``make coverage-long`` on the ECC RTL: its test stage and long list ran before the
 stimuli added for the ECC cover points, so ``ecc_inject``, ``ecc_refusals``, ``ecc_tap_reset``,
 ``ecc_read_during_events`` and ``ecc_gate_traffic`` were then run again on the large coverage build
