@@ -230,7 +230,8 @@ gives what a port does while the core is in reset, from the clock edge that Cloc
      - 1
      - asynchronous
      -
-     - TAP reset, active low, acts at once
+     - TAP reset, active low, acts at once. ``tms`` must be held high while ``trst_n`` rises and at
+       the next rising edge of ``tck``
    * - ``tms``, ``tdi``
      - in
      - 1

@@ -80,9 +80,10 @@ Every exception and its reason:
 - ``rst_n`` reaches only the asynchronous clear pins of the two flops of the core reset synchronizer,
   and its paths are false. The two flops release one clock apart, so a late release of the first one
   costs a clock and never a bad state.
-- ``trst_n`` reaches only the asynchronous clear pins of the TAP, and its paths are false. The
-  standard has TMS held high while TRST* is released, so the controller stays in Test-Logic-Reset
-  whichever TCK edge first sees the release.
+- ``trst_n`` reaches only the asynchronous clear pins of the TAP, and its paths are false. The host
+  must hold TMS high while ``trst_n`` rises and at the next rising edge of TCK (interface
+  specification, Top-level ports), so the controller stays in Test-Logic-Reset whichever TCK edge
+  first sees the release.
 
 Before placement the reset nets have no buffer tree, so only data pins are timed. The synchronized core
 reset ``rst`` enters every register through its data pin and is timed like any other data path. Its

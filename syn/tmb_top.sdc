@@ -76,8 +76,9 @@ set_output_delay -clock tck -min $tap_output_min $tap_outputs
 # safe without a timing check:
 # - rst_n clears the two flops of the core reset synchronizer, which release the core one clock
 #   after each other, so a late release of the first flop costs one clock and never a bad state.
-# - trst_n clears the TAP, and the standard has TMS held high while TRST* is released, so the
-#   controller stays in Test-Logic-Reset whichever TCK edge first sees the release.
+# - trst_n clears the TAP, and the host holds TMS high while trst_n rises and at the next rising
+#   edge of TCK, so the controller stays in Test-Logic-Reset whichever TCK edge first sees the
+#   release.
 set_input_delay -clock clk -max $core_io_max [get_ports rst_n]
 set_input_delay -clock clk -min $core_input_min [get_ports rst_n]
 set_input_delay -clock tck -clock_fall -max $tap_io_max [get_ports trst_n]
