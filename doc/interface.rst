@@ -557,7 +557,8 @@ the response:
 A packet that fails a check has no effect except the increment of its counter and one error response
 from the framer (route word of the root, command word with the received opcode and sequence number,
 length 0, the status). Fields of the command word that had not arrived when the packet was given up are
-zero. Each failed packet increments exactly one counter, that of the status it is answered with. A
+zero. The response bit is set in every response, so such a response carries opcode 0x80. Each failed
+packet increments exactly one counter, that of the status it is answered with. A
 packet that passes is counted in ``accepted`` and executed.
 
 Scan data packets
