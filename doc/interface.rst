@@ -1575,7 +1575,8 @@ lower array index. After reset the rank is 12 - log2(depth), so the longest runs
 load ranks from its own packing with SET_RANKS. Releases are applied one per clock. The weight in use
 never exceeds the budget.
 
-The weight in use is the sum of the granted arrays' weights. A waiting array holds none, however long
+The weight in use is the sum of the weights of the granted arrays and of the arrays whose granted bit
+has cleared and whose release has not yet been applied. A waiting array holds none, however long
 it waits behind stopped arrays that keep theirs. A waiting array that is stopped keeps its request, so
 it can be granted while it is stopped and holds its weight from that grant on. A stopped array
 therefore holds power only if it was granted before or during its stop. Because START refuses an
