@@ -1643,7 +1643,8 @@ waits while ``fuse_busy`` is high. A programmed bit can only go from 0 to 1. ``f
 end the transaction.
 
 ``fuse_clk`` runs continuously. The controller changes ``fuse_select`` and ``fuse_data_out`` only while
-``fuse_clk`` is low, and the macro samples them at rising edges. The first rising edge with
+``fuse_clk`` is low, at the ``clk`` edge at which ``fuse_clk`` falls or at which a core reset takes
+them low, and the macro samples them at rising edges. The first rising edge with
 ``fuse_select`` high takes operation bit 0, so the header occupies rising edges 1 to 8. The macro
 drives read bit j after rising edge 9 + j, and the controller samples it before the next rising edge.
 Program bit j is sampled at rising edge 9 + j, and ``fuse_busy`` rises at edge 47 and stays high while
