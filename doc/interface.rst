@@ -1543,7 +1543,8 @@ Root commands
      - word 0 the chain CRC
    * - FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT
      - none
-     - word 0 bits 7:0 signature words, bits 15:8 corrected bits, bits 23:16 words taken from copy B
+     - word 0 bits 7:0 signature words, the header included (so 1 for blank fuses or a signature with
+       no entry), bits 15:8 corrected bits, bits 23:16 words taken from copy B
    * - FUSE_READ
      - word 0 bits 5:0 fuse word address
      - the 32 data bits and the 7 check bits of that fuse word
@@ -1598,7 +1599,7 @@ Repair chain and fuses
 The repair registers of all arrays form one serial chain, from the root through node 0 slot 0, node 0
 slot 1, and on to node N-1 slot 3, and back to the root, shifted one bit per clock. Each segment shifts
 the register's packed form (col1, col0, row1, row0, 44 bits) with its most significant bit leaving
-first.
+first. Each field is {valid, row or column}, with the valid bit most significant.
 
 Every node registers the shift, update and capture controls together with the bit entering it, and
 drives its four segments from those registers. Node n therefore acts on a control n + 1 clocks after
@@ -1664,7 +1665,8 @@ Root copy and commands
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The root keeps its own copy of the whole chain. Boot fills it from the fuses, and CHAIN_CAPTURE,
-FUSE_PROGRAM and FUSE_VERIFY fill it from the active registers. The commands use it as follows:
+FUSE_PROGRAM and FUSE_VERIFY fill it from the active registers. After a boot or FUSE_BOOT that fails,
+the root copy is not defined until it is filled again. The commands use it as follows:
 
 - CHAIN_CAPTURE pulses capture and shifts the chain out into the root copy, then captures and shifts it
   out once more and compares the two CRCs. A mismatch repeats the pair once and then gives CHAIN_ERROR.
@@ -1691,9 +1693,10 @@ so at most 15 arrays fit. A header is valid when it is all zero, or when bits 31
 23:8 are zero and the count is at most 15. Boot reads the header and then only the words it calls for.
 An entry that names an array at or beyond A, or has a bit above bit 17 of its second word set, makes the
 signature invalid. In word 0 of the FUSE_PROGRAM, FUSE_VERIFY and FUSE_BOOT responses, bits 15:8 count
-the bits corrected and bits 23:16 the words taken from copy B while reading. Program and verify compare
-whole words, so they return zero in both fields. After a fuse error the chain is not loaded, so the
-repair registers keep their values (zero after a core reset).
+every single-bit correction in every word read, check bits and words of copy B included, and bits
+23:16 the words taken from copy B. Program and verify compare whole words, so they return zero in
+both fields. After a fuse error the chain is not loaded, so the repair registers keep their values
+(zero after a core reset).
 
 TAP
 ---
