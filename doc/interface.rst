@@ -1162,9 +1162,10 @@ the hitting operation. With data compare, the hit is decided at compare and stop
    * - 2
      - row form: bits 11:0 row mask, 1 compares the bit. Vector form: zero
    * - 3 .. 7
-     - data value, logical bits 0 to 143, least significant word first (present with data compare)
+     - data value, logical bits 0 to 143, least significant word first (present with data compare).
+       Bits 31:16 of word 7 are ignored
    * - 8 .. 12
-     - data mask, 1 compares the bit (present with data compare)
+     - data mask, 1 compares the bit (present with data compare). Bits 31:16 of word 12 are ignored
 
 In the vector form, element e of vector register v lives in lane e mod K, bank v mod 2 and row
 (v div 2) x E_L + (e div K), with one element per row, where E_L is the number of elements of one
