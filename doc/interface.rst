@@ -1350,12 +1350,14 @@ Each array has a 44-bit repair register: two spare rows (valid and 12-bit row) a
      - zero
 
 A valid spare row replaces the logical row it names, with spare row 0 winning if both name one row.
-Reads of that row then come from the spare row, and writes go to the spare row and to the main row. A valid spare column k replaces data bit
-``column`` in every row by physical column W+k, with spare column 0 winning if both name one bit. On a
-repaired-view or functional write, physical column W+k receives the logical bit it replaces, or zero when
-spare column k is not valid, and the data columns receive their own logical bits. WRITE_REPAIR is refused with STATE_ERROR unless the array is IDLE or
-DONE, and with PARAM_ERROR for a row at or beyond the depth, a column at or beyond the width, or a
-reserved bit set. Rows and columns are checked whether or not their valid bit is set.
+Reads of that row then come from the winning spare row, and writes go to that spare row only and to the
+main row. A valid spare column k replaces data bit ``column`` in every row by physical column W+k, with
+spare column 0 winning on reads if both name one bit. On a repaired-view or functional write, physical
+column W+k receives the logical bit it replaces, or zero when spare column k is not valid, and the data
+columns receive their own logical bits. Both spare columns receive a bit that both name. WRITE_REPAIR
+is refused with STATE_ERROR unless the array is IDLE or DONE, and with PARAM_ERROR for a row at or
+beyond the depth, a column at or beyond the width, or a reserved bit set. Rows and columns are checked
+whether or not their valid bit is set.
 
 Redundancy analysis
 ^^^^^^^^^^^^^^^^^^^
