@@ -1936,8 +1936,9 @@ whether it is logged or not.
 
 Each node has one log of 8 entries, shared by its ECC arrays, and a one-event holding register per ECC
 array. A test event always goes to its holding register, and a functional event does only while
-functional logging is enabled (it is after a core reset). The holding registers move one event per
-clock into the log, in turn when several are full, so the order of one array's events is kept. An event
+functional logging is enabled (it is after a core reset). A functional event while functional logging
+is disabled is not counted as not logged. The holding registers move one event per clock into the
+log, in turn when several are full, so the order of one array's events is kept. An event
 that finds its holding register full, and the register not moving in that clock, is dropped and counted
 as not logged. Functional traffic is never stalled. Each entry is stamped as it enters the log with the
 node's 16-bit running event number, which starts at 0 after a core reset and counts logged entries
