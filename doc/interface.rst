@@ -1789,6 +1789,9 @@ responses by shifting words with in_valid 0.
    * - 31:24
      - zero
 
+Bits 4 to 6 are the ``irq_fail``, ``irq_done`` and ``irq_ecc`` registers of the clock whose status
+word the capture shows.
+
 The error sum in bits 15:8 leaves out ``accepted``, ``hunt_discards``, ``reset_drops`` and
 ``stale_drops``. It follows the 16-bit counters that READ_COUNTERS returns, so it is cleared only by
 the core reset and keeps its value through a TAP reset.
