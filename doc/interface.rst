@@ -230,7 +230,8 @@ gives what a port does while the core is in reset, from the clock edge that Cloc
      - 1
      - asynchronous
      -
-     - TAP reset, active low, acts at once
+     - TAP reset, active low, acts at once. ``tms`` must be held high while ``trst_n`` rises and at
+       the next rising edge of ``tck``
    * - ``tms``, ``tdi``
      - in
      - 1
@@ -556,7 +557,8 @@ the response:
 A packet that fails a check has no effect except the increment of its counter and one error response
 from the framer (route word of the root, command word with the received opcode and sequence number,
 length 0, the status). Fields of the command word that had not arrived when the packet was given up are
-zero. Each failed packet increments exactly one counter, that of the status it is answered with. A
+zero. The response bit is set in every response, so such a response carries opcode 0x80. Each failed
+packet increments exactly one counter, that of the status it is answered with. A
 packet that passes is counted in ``accepted`` and executed.
 
 Scan data packets
@@ -1160,9 +1162,10 @@ the hitting operation. With data compare, the hit is decided at compare and stop
    * - 2
      - row form: bits 11:0 row mask, 1 compares the bit. Vector form: zero
    * - 3 .. 7
-     - data value, logical bits 0 to 143, least significant word first (present with data compare)
+     - data value, logical bits 0 to 143, least significant word first (present with data compare).
+       Bits 31:16 of word 7 are ignored
    * - 8 .. 12
-     - data mask, 1 compares the bit (present with data compare)
+     - data mask, 1 compares the bit (present with data compare). Bits 31:16 of word 12 are ignored
 
 In the vector form, element e of vector register v lives in lane e mod K, bank v mod 2 and row
 (v div 2) x E_L + (e div K), with one element per row, where E_L is the number of elements of one
@@ -1347,12 +1350,14 @@ Each array has a 44-bit repair register: two spare rows (valid and 12-bit row) a
      - zero
 
 A valid spare row replaces the logical row it names, with spare row 0 winning if both name one row.
-Reads of that row then come from the spare row, and writes go to the spare row and to the main row. A valid spare column k replaces data bit
-``column`` in every row by physical column W+k, with spare column 0 winning if both name one bit. On a
-repaired-view or functional write, physical column W+k receives the logical bit it replaces, or zero when
-spare column k is not valid, and the data columns receive their own logical bits. WRITE_REPAIR is refused with STATE_ERROR unless the array is IDLE or
-DONE, and with PARAM_ERROR for a row at or beyond the depth, a column at or beyond the width, or a
-reserved bit set. Rows and columns are checked whether or not their valid bit is set.
+Reads of that row then come from the winning spare row, and writes go to that spare row only and to the
+main row. A valid spare column k replaces data bit ``column`` in every row by physical column W+k, with
+spare column 0 winning on reads if both name one bit. On a repaired-view or functional write, physical
+column W+k receives the logical bit it replaces, or zero when spare column k is not valid, and the data
+columns receive their own logical bits. Both spare columns receive a bit that both name. WRITE_REPAIR
+is refused with STATE_ERROR unless the array is IDLE or DONE, and with PARAM_ERROR for a row at or
+beyond the depth, a column at or beyond the width, or a reserved bit set. Rows and columns are checked
+whether or not their valid bit is set.
 
 Redundancy analysis
 ^^^^^^^^^^^^^^^^^^^
@@ -1541,7 +1546,8 @@ Root commands
      - word 0 the chain CRC
    * - FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT
      - none
-     - word 0 bits 7:0 signature words, bits 15:8 corrected bits, bits 23:16 words taken from copy B
+     - word 0 bits 7:0 signature words, the header included (so 1 for blank fuses or a signature with
+       no entry), bits 15:8 corrected bits, bits 23:16 words taken from copy B
    * - FUSE_READ
      - word 0 bits 5:0 fuse word address
      - the 32 data bits and the 7 check bits of that fuse word
@@ -1573,7 +1579,8 @@ lower array index. After reset the rank is 12 - log2(depth), so the longest runs
 load ranks from its own packing with SET_RANKS. Releases are applied one per clock. The weight in use
 never exceeds the budget.
 
-The weight in use is the sum of the granted arrays' weights. A waiting array holds none, however long
+The weight in use is the sum of the weights of the granted arrays and of the arrays whose granted bit
+has cleared and whose release has not yet been applied. A waiting array holds none, however long
 it waits behind stopped arrays that keep theirs. A waiting array that is stopped keeps its request, so
 it can be granted while it is stopped and holds its weight from that grant on. A stopped array
 therefore holds power only if it was granted before or during its stop. Because START refuses an
@@ -1595,7 +1602,7 @@ Repair chain and fuses
 The repair registers of all arrays form one serial chain, from the root through node 0 slot 0, node 0
 slot 1, and on to node N-1 slot 3, and back to the root, shifted one bit per clock. Each segment shifts
 the register's packed form (col1, col0, row1, row0, 44 bits) with its most significant bit leaving
-first.
+first. Each field is {valid, row or column}, with the valid bit most significant.
 
 Every node registers the shift, update and capture controls together with the bit entering it, and
 drives its four segments from those registers. Node n therefore acts on a control n + 1 clocks after
@@ -1640,7 +1647,8 @@ waits while ``fuse_busy`` is high. A programmed bit can only go from 0 to 1. ``f
 end the transaction.
 
 ``fuse_clk`` runs continuously. The controller changes ``fuse_select`` and ``fuse_data_out`` only while
-``fuse_clk`` is low, and the macro samples them at rising edges. The first rising edge with
+``fuse_clk`` is low, at the ``clk`` edge at which ``fuse_clk`` falls or at which a core reset takes
+them low, and the macro samples them at rising edges. The first rising edge with
 ``fuse_select`` high takes operation bit 0, so the header occupies rising edges 1 to 8. The macro
 drives read bit j after rising edge 9 + j, and the controller samples it before the next rising edge.
 Program bit j is sampled at rising edge 9 + j, and ``fuse_busy`` rises at edge 47 and stays high while
@@ -1660,7 +1668,8 @@ Root copy and commands
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The root keeps its own copy of the whole chain. Boot fills it from the fuses, and CHAIN_CAPTURE,
-FUSE_PROGRAM and FUSE_VERIFY fill it from the active registers. The commands use it as follows:
+FUSE_PROGRAM and FUSE_VERIFY fill it from the active registers. After a boot or FUSE_BOOT that fails,
+the root copy is not defined until it is filled again. The commands use it as follows:
 
 - CHAIN_CAPTURE pulses capture and shifts the chain out into the root copy, then captures and shifts it
   out once more and compares the two CRCs. A mismatch repeats the pair once and then gives CHAIN_ERROR.
@@ -1687,9 +1696,10 @@ so at most 15 arrays fit. A header is valid when it is all zero, or when bits 31
 23:8 are zero and the count is at most 15. Boot reads the header and then only the words it calls for.
 An entry that names an array at or beyond A, or has a bit above bit 17 of its second word set, makes the
 signature invalid. In word 0 of the FUSE_PROGRAM, FUSE_VERIFY and FUSE_BOOT responses, bits 15:8 count
-the bits corrected and bits 23:16 the words taken from copy B while reading. Program and verify compare
-whole words, so they return zero in both fields. After a fuse error the chain is not loaded, so the
-repair registers keep their values (zero after a core reset).
+every single-bit correction in every word read, check bits and words of copy B included, and bits
+23:16 the words taken from copy B. Program and verify compare whole words, so they return zero in
+both fields. After a fuse error the chain is not loaded, so the repair registers keep their values
+(zero after a core reset).
 
 TAP
 ---
@@ -1778,6 +1788,9 @@ responses by shifting words with in_valid 0.
      - response words waiting for the TAP (saturating at 255)
    * - 31:24
      - zero
+
+Bits 4 to 6 are the ``irq_fail``, ``irq_done`` and ``irq_ecc`` registers of the clock whose status
+word the capture shows.
 
 The error sum in bits 15:8 leaves out ``accepted``, ``hunt_discards``, ``reset_drops`` and
 ``stale_drops``. It follows the 16-bit counters that READ_COUNTERS returns, so it is cleared only by
@@ -1926,8 +1939,9 @@ whether it is logged or not.
 
 Each node has one log of 8 entries, shared by its ECC arrays, and a one-event holding register per ECC
 array. A test event always goes to its holding register, and a functional event does only while
-functional logging is enabled (it is after a core reset). The holding registers move one event per
-clock into the log, in turn when several are full, so the order of one array's events is kept. An event
+functional logging is enabled (it is after a core reset). A functional event while functional logging
+is disabled is not counted as not logged. The holding registers move one event per clock into the
+log, in turn when several are full, so the order of one array's events is kept. An event
 that finds its holding register full, and the register not moving in that clock, is dropped and counted
 as not logged. Functional traffic is never stalled. Each entry is stamped as it enters the log with the
 node's 16-bit running event number, which starts at 0 after a core reset and counts logged entries
