@@ -41,6 +41,8 @@ module tmb_gate_reset_tb;
   logic [31:0] port_out_data;
   logic [ARRAYS-1:0][MAX_DATA_BITS-1:0] func_read_data;
   logic [ARRAYS-1:0] test_active;
+  logic [ARRAYS-1:0] func_read_corrected;
+  logic [ARRAYS-1:0] func_read_uncorrectable;
   logic [NODES-1:0] scan_clk;
   logic [NODES-1:0] scan_enable;
   logic [NODES-1:0][CHAINS_PER_NODE-1:0] scan_in;
@@ -53,42 +55,46 @@ module tmb_gate_reset_tb;
   logic boot_error;
   logic irq_done;
   logic irq_fail;
+  logic irq_ecc;
 
   tmb_top dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tck            (tck),
-      .trst_n         (trst_n),
-      .tms            (tms),
-      .tdi            (tdi),
-      .tdo            (tdo),
-      .tdo_enable     (tdo_enable),
-      .port_in_valid  (port_in_valid),
-      .port_in_ready  (port_in_ready),
-      .port_in_data   (port_in_data),
-      .port_out_valid (port_out_valid),
-      .port_out_ready (port_out_ready),
-      .port_out_data  (port_out_data),
-      .func_read      (func_read),
-      .func_read_addr (func_read_addr),
-      .func_read_data (func_read_data),
-      .func_write     (func_write),
-      .func_write_addr(func_write_addr),
-      .func_write_data(func_write_data),
-      .test_active    (test_active),
-      .scan_clk       (scan_clk),
-      .scan_enable    (scan_enable),
-      .scan_in        (scan_in),
-      .scan_out       (scan_out),
-      .fuse_clk       (fuse_clk),
-      .fuse_select    (fuse_select),
-      .fuse_data_out  (fuse_data_out),
-      .fuse_data_in   (fuse_data_in),
-      .fuse_busy      (fuse_busy),
-      .boot_done      (boot_done),
-      .boot_error     (boot_error),
-      .irq_done       (irq_done),
-      .irq_fail       (irq_fail)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tck                    (tck),
+      .trst_n                 (trst_n),
+      .tms                    (tms),
+      .tdi                    (tdi),
+      .tdo                    (tdo),
+      .tdo_enable             (tdo_enable),
+      .port_in_valid          (port_in_valid),
+      .port_in_ready          (port_in_ready),
+      .port_in_data           (port_in_data),
+      .port_out_valid         (port_out_valid),
+      .port_out_ready         (port_out_ready),
+      .port_out_data          (port_out_data),
+      .func_read              (func_read),
+      .func_read_addr         (func_read_addr),
+      .func_read_data         (func_read_data),
+      .func_write             (func_write),
+      .func_write_addr        (func_write_addr),
+      .func_write_data        (func_write_data),
+      .test_active            (test_active),
+      .func_read_corrected    (func_read_corrected),
+      .func_read_uncorrectable(func_read_uncorrectable),
+      .scan_clk               (scan_clk),
+      .scan_enable            (scan_enable),
+      .scan_in                (scan_in),
+      .scan_out               (scan_out),
+      .fuse_clk               (fuse_clk),
+      .fuse_select            (fuse_select),
+      .fuse_data_out          (fuse_data_out),
+      .fuse_data_in           (fuse_data_in),
+      .fuse_busy              (fuse_busy),
+      .boot_done              (boot_done),
+      .boot_error             (boot_error),
+      .irq_done               (irq_done),
+      .irq_fail               (irq_fail),
+      .irq_ecc                (irq_ecc)
   );
 
   // Blank fuses
@@ -102,9 +108,9 @@ module tmb_gate_reset_tb;
 
   // CONTROL OUTPUTS
   // Every output that qualifies, enables or clocks something outside the block. Data outputs
-  // (tdo, port_out_data, func_read_data, scan_in, fuse_data_out) are only counted, because they
-  // are read only while one of these says so.
-  localparam int CONTROLS = 12;
+  // (tdo, port_out_data, func_read_data, func_read_corrected, func_read_uncorrectable, scan_in,
+  // fuse_data_out) are only counted, because they are read only while one of these says so.
+  localparam int CONTROLS = 13;
   localparam string CONTROL_NAME[CONTROLS] = '{
       "tdo_enable",
       "port_in_ready",
@@ -117,7 +123,8 @@ module tmb_gate_reset_tb;
       "boot_done",
       "boot_error",
       "irq_done",
-      "irq_fail"
+      "irq_fail",
+      "irq_ecc"
   };
 
   typedef logic [63:0] sample_t;
@@ -135,7 +142,8 @@ module tmb_gate_reset_tb;
       8: return sample_t'(boot_done);
       9: return sample_t'(boot_error);
       10: return sample_t'(irq_done);
-      default: return sample_t'(irq_fail);
+      11: return sample_t'(irq_fail);
+      default: return sample_t'(irq_ecc);
     endcase
   endfunction
 
@@ -241,8 +249,11 @@ module tmb_gate_reset_tb;
     end
     $display("unknown data output bits at the end: tdo %0d, port_out_data %0d,", $isunknown(tdo),
              unknown_bits(ALL_DATA_BITS'(port_out_data)));
-    $display("  func_read_data %0d, scan_in %0d, fuse_data_out %0d", unknown_bits(func_read_data),
-             unknown_bits(ALL_DATA_BITS'(scan_in)), $isunknown(fuse_data_out));
+    $display("  func_read_data %0d, func_read_corrected %0d, func_read_uncorrectable %0d,",
+             unknown_bits(func_read_data), unknown_bits(ALL_DATA_BITS'(func_read_corrected)),
+             unknown_bits(ALL_DATA_BITS'(func_read_uncorrectable)));
+    $display("  scan_in %0d, fuse_data_out %0d", unknown_bits(ALL_DATA_BITS'(scan_in)),
+             $isunknown(fuse_data_out));
 
     // A netlist that was known before its reset did not start from X, and proves nothing
     if (unknown_before_reset == 0) begin
