@@ -46,10 +46,12 @@ Sign-off not complete
 - The team simulator's run of the large build's CI list with every bound checker was made before the
   ECC addition and has not been repeated. ``make sim-checkers-ci`` covers the small build.
 - Gate-level simulation covers the small build only. The netlist that ``make pnr`` synthesized and
-  laid out passes ``smoke``, ``diag_full_rate`` and ``ecc_gate_traffic`` in the harness and leaves reset from X
-  with every control output known and boot done (``make gate-small``, see tools/README.rst). The
-  large build's netlist has not been simulated. At gate level the harness cannot find the RAMs by
-  their hierarchy, so fault-injection tests do not run there, and the bound checkers are absent.
+  laid out passes ``smoke``, ``diag_full_rate`` and ``ecc_gate_traffic`` in the harness. The netlist
+  of ``make synth-small`` leaves reset from X with every control output known, ``irq_ecc`` included,
+  and boot done (``make gate-small-reset``, see tools/README.rst). The reset check has not been run on
+  the laid-out netlist since ``irq_ecc`` was added to its control outputs. The large build's netlist
+  has not been simulated. At gate level the harness cannot find the RAMs by their hierarchy, so
+  fault-injection tests do not run there, and the bound checkers are absent.
 - The SRAM macros have Liberty views at one typical corner only, so paths through them are not timed
   at the slow corner. The large build is timed at the slow corner by synthesis alone. Its hold and
   its fast corner have not been checked, because only the small build is laid out.
@@ -263,8 +265,11 @@ Weaknesses found by reading or by probes
   latency.
 - The read-completion flag of a latency-2 memory wrapper, the registers that run its spare-row RAM
   a clock behind and the functional-read stages and decode register of an ECC array have no reset, so
-  that functional reads and writes go on through a core reset. They are defined within L + 1 clocks
-  of the first clock edge.
+  that functional reads and writes go on through a core reset. All but the decode register are
+  defined within L + 1 clocks of the first clock edge. The decode register is defined when the array's
+  first read returns, so until then the array's ``func_read_data``, ``func_read_corrected`` and
+  ``func_read_uncorrectable`` are unknown in a simulation from X. The specification defines them only
+  after a read.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
   On the current RTL every node controller endpoint has at least 495.3 ps of slack in the large build
