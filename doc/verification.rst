@@ -469,6 +469,11 @@ reset or the clock after, and seeds 2 to 6 each do.
        back, and each ECC-view run's fails and counts are checked against the model. A SET_ECC decoded
        while a raw-view and a repaired-view run go on changes the setting, and neither run's writes take
        it
+   * - ``ecc_inject_same_position``
+     - both injection positions valid and equal, at a random column and at the last check column, on
+       next-write and every-write functional writes and on every ECC-view test write. Each write stores
+       that column inverted once, so every read of an injected row is corrected and the ECC-view run
+       passes. Stored words, reads and READ_ECC are compared with the model
    * - ``ecc_set_during_write``
      - a functional write swept clock by clock across the decode of a SET_ECC that replaces a next-write
        injection. A write up to the decode clock uses the old setting and the new one stands after it

@@ -175,7 +175,7 @@ EccInjection EccInjection::from_word(uint32_t word) {
 Bits EccInjection::flips() const {
   Bits bits;
   for (int k = 0; k < 2; k++) {
-    if (valid[k]) bits.set(column[k], !bits.get(column[k]));
+    if (valid[k]) bits.set(column[k], true);
   }
   return bits;
 }

@@ -261,6 +261,10 @@ static void ecc_state_cases() {
   state.set(1u << 2, TMB_ECC_LOG_FUNCTIONAL,
             TMB_INJECT_VALID0 | 5u | TMB_INJECT_VALID1 | (70u << 16) | (TMB_INJECT_ALWAYS << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_TEST);
   check(state.write(2, true).popcount() == 2 && state.write(2, true).popcount() == 2, "every-write setting stays");
+  state.set(1u << 2, TMB_ECC_LOG_FUNCTIONAL,
+            TMB_INJECT_VALID0 | 9u | TMB_INJECT_VALID1 | (9u << 16) | (TMB_INJECT_ALWAYS << TMB_INJECT_MODE_SHIFT) | TMB_INJECT_TEST);
+  const Bits twice = state.write(2, true);
+  check(twice.get(9) && twice.popcount() == 1, "two valid equal positions invert that bit once");
   state.clear(1u << 2);
   check(state.arrays[2].injection.word() == 0, "CLEAR_ECC zeroes the injection setting, positions included");
 }

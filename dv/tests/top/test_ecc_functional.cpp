@@ -627,6 +627,103 @@ TMB_TEST(ecc_inject, 40000000) {
   session.finish();
 }
 
+// BOTH POSITIONS AT ONE COLUMN
+
+// Both valid positions name the same column, once at a random column and once at the last check
+// column. Functional writes (next write and every write) and an ECC-view run (every test write) must
+// store that column inverted once, so every read of an injected row is corrected.
+TMB_TEST(ecc_inject_same_position, 20000000) {
+  Session session(harness);
+  ModelBridge& bridge = session.bridge;
+  session.boot();
+  const SlotDesc& desc = session.slot(kEccSlot);
+  const int width = desc.width;
+  const int data_width = desc.data_width();
+  const int node = harness.options().seed == 1 ? session.nodes() - 1 : static_cast<int>(harness.random_range(0, session.nodes() - 1));
+  const int array = node * 4 + kEccSlot;
+  const uint32_t route = to_node(node, 1u << kEccSlot);
+  const uint32_t mode_bits = TMB_INJECT_MODE_MASK << TMB_INJECT_MODE_SHIFT;
+  std::vector<int> free_rows = pick_rows(harness, desc.depth, 16);
+  auto next_row = [&] {
+    harness.require(!free_rows.empty(), "out of rows");
+    const int row = free_rows.back();
+    free_rows.pop_back();
+    return row;
+  };
+
+  // Expected stored word and read from the model
+  auto check_row = [&](int row, const Bits& data, const Bits& want_flips, const std::string& name) {
+    harness.step(4);
+    const Bits flips = stored_flips(harness, node, row, data, width);
+    harness.check(flips == want_flips, name + ": row " + std::to_string(row) + " stored with columns " + flips.hex() +
+                                           " inverted, the model gives " + want_flips.hex());
+    const Bits physical = functional_stored_word(desc, RepairRegister{}, data, want_flips);
+    const FunctionalResult want = functional_result(desc, RepairRegister{}, physical);
+    const FunctionalResult seen = read_once(bridge, array, row);
+    harness.check(seen.data == want.data && seen.corrected == want.corrected && seen.uncorrectable == want.uncorrectable,
+                  name + ": row " + std::to_string(row) + " reads " + describe(seen) + ", the model gives " + describe(want));
+  };
+  auto check_setting = [&](uint32_t want, const std::string& name) {
+    const EccRead read = read_exact(session, array);
+    harness.check(read.injection.word() == want, name + ": READ_ECC injection " + hex_word(read.injection.word()) +
+                                                     ", expected " + hex_word(want));
+  };
+
+  session.configure(to_node(node), {march_element(TMB_ORDER_UP, {kW0}), march_element(TMB_ORDER_UP, {kR0})});
+  const uint32_t ecc_view = start_flags(false, false, false, TMB_BG_CHECKERBOARD) | TMB_START_ECC_VIEW;
+
+  const int column_list[2] = {static_cast<int>(harness.random_range(0, width - 1)), width - 1};
+  for (int column : column_list) {
+    const std::string at = "column " + std::to_string(column) + " twice";
+
+    // Next functional write
+    const uint32_t once = inject_word(column, true, column, true, TMB_INJECT_ONCE, true, false);
+    const Bits want_flips = EccInjection::from_word(once).flips();
+    harness.check(want_flips.popcount() == 1 && want_flips.get(column), at + ": the model inverts " + want_flips.hex());
+    session.set_ecc(route, true, 0, once);
+    check_setting(once, at + ", next write armed");
+    const int taken = next_row();
+    const int after = next_row();
+    const Bits data = random_bits(harness, data_width);
+    const Bits later = random_bits(harness, data_width);
+    write_once(bridge, array, taken, data);
+    write_once(bridge, array, after, later);
+    check_row(taken, data, want_flips, at + ", next write");
+    check_row(after, later, Bits{}, at + ", the write after the next write");
+    check_setting(once & ~mode_bits, at + ", next write taken");
+
+    // Every functional write
+    const uint32_t always = inject_word(column, true, column, true, TMB_INJECT_ALWAYS, true, false);
+    session.set_ecc(route, true, 0, always);
+    for (int write = 0; write < 3; write++) {
+      const int row = next_row();
+      const Bits more = random_bits(harness, data_width);
+      write_once(bridge, array, row, more);
+      check_row(row, more, want_flips, at + ", every write");
+    }
+    check_setting(always, at + ", every write still armed");
+
+    // Every ECC-view test write: each read is corrected in one code word and nothing fails
+    session.clear_ecc(route);
+    session.set_ecc(route, true, 0, inject_word(column, true, column, true, TMB_INJECT_ALWAYS, false, true));
+    session.start(route, ecc_view);
+    harness.require(harness.wait_until([&] { return harness.test_active(array); }, 4000), at + ": test_active never rose");
+    harness.require(harness.wait_until([&] { return !harness.test_active(array); }, 40ull * desc.depth + 4000),
+                    at + ": test_active never fell");
+    session.run({array}, 400000);
+    session.check_stream(array);
+    const uint32_t word = Session::slot_word(session.status(node), kEccSlot);
+    session.clear(node, 1u << kEccSlot);
+    harness.check(!(word & TMB_SLOT_FAILED), at + ": the ECC-view run failed");
+    const EccRead read = read_exact(session, array);
+    harness.check(read.corrected == std::min(0xFFFFu, static_cast<uint32_t>(desc.depth)) && read.uncorrectable == 0,
+                  at + ": READ_ECC counts " + std::to_string(read.corrected) + " corrected and " +
+                      std::to_string(read.uncorrectable) + " uncorrectable code words after the ECC-view run");
+    session.clear_ecc(route);
+  }
+  session.finish();
+}
+
 // SET_ECC IN THE CLOCK OF A FUNCTIONAL WRITE
 
 // The node holds a next-write injection at one position when a SET_ECC arrives with a new setting at
