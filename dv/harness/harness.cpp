@@ -444,7 +444,7 @@ void Harness::power_up(uint64_t hold_cycles) {
   set_rst_n(false);
   set_trst_n(false);
   step(hold_cycles);
-  set_trst_n(true);
+  tap_->release_trst();
   step(1);
   set_rst_n(true);
   parallel_seq_ = 0;

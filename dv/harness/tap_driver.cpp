@@ -52,6 +52,8 @@ bool TapDriver::clock(bool tms, bool tdi) {
     }
   }
 
+  if (tms_held_ && !tms) harness_.check(false, "TMS low at the first rising TCK edge after trst_n rose");
+  tms_held_ = false;
   harness_.set_tap(true, tms, tdi);
   state_ = tap_next(state_, tms);
   ++tck_cycles_;
@@ -84,6 +86,7 @@ void TapDriver::forget_state() {
 void TapDriver::go_idle() {
   if (state_known_ && state_ == TapState::kRunTestIdle) return;
   if (state_known_ && state_ == TapState::kTestLogicReset) {
+    if (tms_held_) clock(true, false);
     clock(false, false);
     return;
   }
@@ -100,13 +103,22 @@ void TapDriver::reset_tms(const std::function<void()>& at_release) {
   if (at_release) at_release();
 }
 
+// The specification asks for TMS high while trst_n rises and at the next rising TCK edge, so the
+// TAP stays in Test-Logic-Reset for one TCK cycle after the release and the core sees the reset
 void TapDriver::reset_pin(uint64_t low_ps, const std::function<void()>& at_release) {
+  harness_.set_tap(false, true, false);
   harness_.set_trst_n(false);
   harness_.advance_ps(low_ps);
-  harness_.set_trst_n(true);
+  release_trst();
   if (at_release) at_release();
   harness_.advance_ps(harness_.tck_half_ps());
-  clock(false, false);
+  go_idle();
+}
+
+void TapDriver::release_trst() {
+  harness_.set_tap(false, true, false);
+  harness_.set_trst_n(true);
+  tms_held_ = true;
 }
 
 void TapDriver::idle(int cycles) {

@@ -39,8 +39,10 @@ class TapDriver {
   bool clock(bool tms, bool tdi);  // one TCK cycle, returns TDO sampled before the rising edge
   // Five TMS high, then Run-Test/Idle; at_release runs right after the edge that leaves Test-Logic-Reset
   void reset_tms(const std::function<void()>& at_release = nullptr);
-  // trst_n pulse, then Run-Test/Idle; at_release runs right after trst_n rises
+  // trst_n pulse with TMS high, then Run-Test/Idle; at_release runs right after trst_n rises
   void reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr);
+  // trst_n rises with TMS high, and the next rising TCK edge of this driver keeps TMS high
+  void release_trst();
   void idle(int cycles);
   uint32_t shift_ir(uint32_t instruction);  // returns the captured IR
   // Least significant first. With in_pause set, the scan waits in Pause-DR before Update-DR and
@@ -90,6 +92,7 @@ class TapDriver {
   Harness& harness_;
   TapState state_ = TapState::kTestLogicReset;
   bool state_known_ = true;
+  bool tms_held_ = false;  // trst_n has risen and TCK has not
   uint32_t instruction_ = kIrIdcode;
   uint64_t tck_cycles_ = 0;
   uint64_t refused_ = 0;
