@@ -487,6 +487,10 @@ void ModelBridge::execute(Outstanding& item) {
                                               "decides, so the model cannot predict it");
   }
 
+  // After a failed boot the root copy is not defined until a chain capture fills it, so the CRC of a
+  // CHAIN_LOAD and the registers it loads cannot be predicted. Its status and length still can.
+  const bool root_copy_undefined = opcode == TMB_OP_CHAIN_LOAD && !model_->root_copy_defined;
+
   prepare_ecc_run(request);
   std::vector<RepairRegister> repair_before;
   for (int index = 0; index < build_.arrays(); index++) repair_before.push_back(repair_at(index));
@@ -494,6 +498,11 @@ void ModelBridge::execute(Outstanding& item) {
   item.prediction = model_->execute(request);
   item.prediction.port = item.port;
   item.executed = true;
+  if (root_copy_undefined && item.prediction.status() == TMB_ST_OK) {
+    item.root_copy_undefined = true;
+    harness.check(false, request.describe() + " loads the root copy, which a failed boot left undefined, so the model "
+                                              "cannot predict its CRC or the repair registers it loads");
+  }
   open_repair_windows(item, repair_before);
   for (int node : item.nodes) {
     if (node >= 0 && node < build_.nodes && !model_->nodes[node]->ecc_run_items.empty()) place_ecc_run(node, item.queued);
@@ -620,6 +629,13 @@ void ModelBridge::compare(const Outstanding& item, const Packet& seen) {
     case TMB_OP_READ_COUNTERS: compare_counters(item, seen); return;
     case TMB_OP_STOP: compare_stop(const_cast<Outstanding&>(item), seen); return;
     case TMB_OP_READ_RA: compare_read_ra(item, seen); return;
+    case TMB_OP_CHAIN_LOAD:
+      if (item.root_copy_undefined) {
+        check_header(item.prediction, seen, true);
+        return;
+      }
+      same(item.prediction, seen, where);
+      return;
     case TMB_OP_READ_ECC:
       // The entries and counts depend on when events arrived, which the node's ECC tracker judges
       if (item.prediction.status() == TMB_ST_OK && seen.status() == TMB_ST_OK) {

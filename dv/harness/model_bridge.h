@@ -88,6 +88,7 @@ struct Outstanding {
   std::vector<uint64_t> earliest_done;      // and the earliest DONE of each array when it was executed
   std::map<int, uint64_t> tracked;          // ECC tracker command of each node it reaches
   uint64_t repair_window = 0;               // repair windows it opened
+  bool root_copy_undefined = false;         // CHAIN_LOAD of a root copy that a failed boot left undefined
 };
 
 // A port's nine counters in the model after a word, keyed by the parallel port's word count or by the

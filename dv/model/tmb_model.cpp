@@ -352,6 +352,7 @@ Packet Model::root(const Packet& request) {
       for (int array = 0; array < build.arrays(); array++) {
         root_copy[array] = nodes[array / build.slots]->arrays[array % build.slots]->repair;
       }
+      root_copy_defined = true;
       return answer(TMB_ST_OK, {chain_crc(root_copy)});
     }
 
@@ -373,6 +374,7 @@ Packet Model::root(const Packet& request) {
       for (int array = 0; array < build.arrays(); array++) {
         root_copy[array] = nodes[array / build.slots]->arrays[array % build.slots]->repair;
       }
+      root_copy_defined = true;
       std::vector<uint32_t> words = signature(root_copy);
       if (words.size() > TMB_FUSE_COPY_WORDS) return answer(TMB_ST_FUSE_ERROR, {});
       bool same = true;
@@ -528,6 +530,7 @@ std::vector<uint32_t> Model::signature(const std::vector<RepairRegister>& copy) 
 // Boot: copy A corrected, copy B where A is uncorrectable; returns word 0 of FUSE_BOOT's response
 uint32_t Model::boot() {
   boot_error = false;
+  root_copy_defined = false;
   for (auto& repair : root_copy) repair = RepairRegister{};
   uint32_t corrected = 0;
   uint32_t from_b = 0;
@@ -580,6 +583,7 @@ uint32_t Model::boot() {
     return 0;
   }
   root_copy = loaded;
+  root_copy_defined = true;
   for (int array = 0; array < build.arrays(); array++) {
     nodes[array / build.slots]->arrays[array % build.slots]->repair = loaded[array];
   }

@@ -358,6 +358,9 @@ class Model {
   uint32_t stale_drops[2] = {0, 0};
   uint64_t fuse[64] = {};  // 39-bit words: check bits 38:32, data 31:0
   std::vector<RepairRegister> root_copy;
+  // A boot or FUSE_BOOT that fails leaves the root copy undefined until a chain capture (CHAIN_CAPTURE,
+  // FUSE_PROGRAM or FUSE_VERIFY) or a boot that passes fills it again
+  bool root_copy_defined = true;
   bool boot_error = false;
   // Every checked pass of the repair chain comes back damaged, as a test can make it, so each
   // chain load fails its CRC check twice

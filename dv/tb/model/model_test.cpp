@@ -752,6 +752,37 @@ static void secded_cases() {
   check(secded_encode(0) == 0, "blank fuse word is a valid zero");
 }
 
+// Root copy across boots that fail
+static void boot_cases() {
+  const BuildConfig build = BuildConfig::small();
+  Model model(build);
+  auto root = [&](uint32_t opcode) {
+    return model.execute(Packet::request(tmb_route_unicast(TMB_DEST_ROOT, 0), opcode, 0, {}));
+  };
+  check(model.boot() == 1 && !model.boot_error && model.root_copy_defined, "blank fuses boot and fill the root copy");
+
+  // A header that is not valid
+  model.fuse[0] = secded_encode(0x5A000000u);
+  check(root(TMB_OP_FUSE_BOOT).status() == TMB_ST_FUSE_ERROR && model.boot_error && !model.root_copy_defined,
+        "a FUSE_BOOT with a header that is not valid leaves the root copy undefined");
+  check(root(TMB_OP_CHAIN_CAPTURE).status() == TMB_ST_OK && model.root_copy_defined, "CHAIN_CAPTURE fills it again");
+
+  // A header word uncorrectable in both copies, then FUSE_VERIFY, whose capture fills the copy
+  model.fuse[0] = secded_encode(0) ^ 3u;
+  model.fuse[TMB_FUSE_COPY_WORDS] = secded_encode(0) ^ 5u;
+  check(model.boot() == 0 && model.boot_error && !model.root_copy_defined,
+        "boot with the header uncorrectable in both copies leaves the root copy undefined");
+  check(root(TMB_OP_FUSE_VERIFY).status() == TMB_ST_FUSE_ERROR && model.root_copy_defined,
+        "FUSE_VERIFY captures the chain into the root copy even when the compare fails");
+
+  // A boot that passes fills it as well
+  check(model.boot() == 0 && !model.root_copy_defined, "the failed boot again");
+  model.fuse[0] = 0;
+  model.fuse[TMB_FUSE_COPY_WORDS] = 0;
+  check(root(TMB_OP_FUSE_BOOT).status() == TMB_ST_OK && !model.boot_error && model.root_copy_defined,
+        "a FUSE_BOOT that passes fills the root copy");
+}
+
 // Chains of one cell whose capture inverts, so the unload is worked out by hand
 static void scan_cases() {
   BuildConfig build = BuildConfig::small();
@@ -864,6 +895,7 @@ int main() {
   ecc_view_cases();
   ecc_tracker_cases();
   secded_cases();
+  boot_cases();
   repair_cases();
   crc_cases();
   bound_cases();

@@ -655,6 +655,7 @@ TMB_TEST(fuse_flipped_bit, 20000000) {
   harness.damage_chain(chain_bits, offset, true);
   reset_core(session, [&](Model& model) {
     model.boot_error = true;
+    model.root_copy_defined = false;
     for (auto& node : model.nodes) {
       for (auto& array : node->arrays) array->repair = RepairRegister{};
     }
