@@ -1959,7 +1959,7 @@ Each ECC array has an injection setting: up to two stored-column positions (0 to
 steering, so a position in a column replaced by a spare column lands in the spare column), a mode (off,
 next write, every write) and the writes it applies to (functional writes, ECC-view test writes or
 both). A write that the setting applies to has the stored bit of each valid position inverted after
-encoding. A next-write setting is taken by the first such write and is off from the next clock.
+encoding. Two valid positions that are equal invert that bit once. A next-write setting is taken by the first such write and is off from the next clock.
 Raw-view and repaired-view test writes, and functional writes ignored while ``test_active`` is high, are
 never injected. A core reset turns injection off in its first clock.
 
