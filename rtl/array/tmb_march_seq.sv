@@ -90,10 +90,13 @@ module tmb_march_seq
   logic         [31:0] run_cycles;
   logic                started;
   logic                start_accept;
+  logic                clear_accept;
 
   assign started = state == ARRAY_WAITING || state == ARRAY_RUNNING ||
       state == ARRAY_STOPPING || state == ARRAY_STOPPED;
   assign start_accept = ctrl.start && (state == ARRAY_IDLE || state == ARRAY_DONE);
+  assign clear_accept = ctrl.clear &&
+      (state == ARRAY_IDLE || state == ARRAY_DONE || state == ARRAY_STOPPED);
 
   // POSITION
   logic           [ ELEMENT_BITS-1:0] element_index;
@@ -338,7 +341,10 @@ module tmb_march_seq
             address_stop <= 1'b0;
             fail_seen    <= 1'b0;
           end else if (ctrl.clear) begin
-            state <= ARRAY_IDLE;
+            state        <= ARRAY_IDLE;
+            stop_cause   <= STOP_NONE;
+            address_stop <= 1'b0;
+            fail_seen    <= 1'b0;
           end
         end
 
@@ -397,7 +403,10 @@ module tmb_march_seq
             stop_cause   <= STOP_NONE;
             address_stop <= 1'b0;
           end else if (ctrl.clear) begin
-            state <= ARRAY_IDLE;
+            state        <= ARRAY_IDLE;
+            stop_cause   <= STOP_NONE;
+            address_stop <= 1'b0;
+            fail_seen    <= 1'b0;
           end
         end
 
@@ -410,7 +419,7 @@ module tmb_march_seq
   always_ff @(posedge clk) begin
     if (rst) begin
       run_cycles <= '0;
-    end else if (start_accept) begin
+    end else if (start_accept || clear_accept) begin
       run_cycles <= '0;
     end else if (granted && (state == ARRAY_RUNNING || state == ARRAY_STOPPING ||
                              state == ARRAY_STOPPED) && run_cycles != '1) begin
@@ -443,7 +452,7 @@ module tmb_march_seq
       (address_stop && fail_halt) ? STOP_FAIL : stop_cause;
 
   always_ff @(posedge clk) begin
-    if (rst || start_accept || (ctrl.clear && state != ARRAY_RUNNING && state != ARRAY_STOPPING)) begin
+    if (rst || start_accept || clear_accept) begin
       reported_cause <= STOP_NONE;
       reported_element <= '0;
       reported_op <= '0;

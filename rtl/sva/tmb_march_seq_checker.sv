@@ -151,8 +151,14 @@ module tmb_march_seq_checker
   else $error("tmb_march_seq: spare partner flag out of step with the row");
 
   // RUN CYCLES
-  assert property (@(posedge clk) disable iff (rst) !start |=> run_cycles >= $past(run_cycles))
+  assert property (@(posedge clk) disable iff (rst) !start && !clear |=> run_cycles >= $past(
+      run_cycles
+  ))
   else $error("tmb_march_seq: run cycles went back");
+
+  assert property (@(posedge clk) disable iff (rst)
+      clear && state inside {ARRAY_IDLE, ARRAY_DONE, ARRAY_STOPPED} |=> run_cycles == '0)
+  else $error("tmb_march_seq: run cycles kept after a clear");
 
 endmodule
 
