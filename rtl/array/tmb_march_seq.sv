@@ -86,6 +86,7 @@ module tmb_march_seq
   stop_cause_e         pending_cause;
   stop_cause_e         stop_cause;
   logic                address_stop;  // the stop came from an address breakpoint
+  logic                bp0_behind;  // the hitting read also awaits a breakpoint 0 compare
   logic                fail_seen;
   logic         [31:0] run_cycles;
   logic                started;
@@ -219,6 +220,17 @@ module tmb_march_seq
   assign quiet  = !test.busy && drained;
   assign finish = at_end && quiet;
 
+  // LATE CAUSES
+  // A fail drained after an address hit comes from an operation at or before the hit, so it takes
+  // over as the stop cause. A breakpoint 0 halt takes over only from the hitting read itself. That
+  // read is the last one in the pipeline, so its halt is the one in the clock the drain completes.
+  logic fail_takeover;
+  logic bp0_takeover;
+
+  assign fail_takeover = address_stop && fail_halt;
+  assign bp0_takeover = address_stop && bp0_behind && quiet && fail_fb.halt &&
+      fail_fb.halt_cause == STOP_BREAKPOINT0;
+
   // POSITION UPDATE
   // A raw-view read of main row 0 or 1 also reads its spare row. The flag is registered with the
   // row, so the wide raw-view net and the row decode stay off the issue path.
@@ -316,12 +328,14 @@ module tmb_march_seq
       pending_cause <= STOP_NONE;
       stop_cause    <= STOP_NONE;
       address_stop  <= 1'b0;
+      bp0_behind    <= 1'b0;
       fail_seen     <= 1'b0;
     end else begin
-      // A fail drained after an address hit comes from an operation at or before the hit, so it
-      // takes over as the stop cause.
-      if (address_stop && fail_halt) begin
+      if (fail_takeover) begin
         stop_cause   <= STOP_FAIL;
+        address_stop <= 1'b0;
+      end else if (bp0_takeover) begin
+        stop_cause   <= STOP_BREAKPOINT0;
         address_stop <= 1'b0;
       end
       if (fail_halt && state != ARRAY_IDLE) begin
@@ -339,11 +353,13 @@ module tmb_march_seq
             stop_pending <= 1'b0;
             stop_cause   <= STOP_NONE;
             address_stop <= 1'b0;
+            bp0_behind   <= 1'b0;
             fail_seen    <= 1'b0;
           end else if (ctrl.clear) begin
             state        <= ARRAY_IDLE;
             stop_cause   <= STOP_NONE;
             address_stop <= 1'b0;
+            bp0_behind   <= 1'b0;
             fail_seen    <= 1'b0;
           end
         end
@@ -385,6 +401,7 @@ module tmb_march_seq
           end else if (issue && (|address_hit)) begin
             stop_cause   <= address_cause;
             address_stop <= 1'b1;
+            bp0_behind   <= is_read && row_match[0] && ctrl.bp_data[0];
             if (!final_issue) begin
               state <= ARRAY_STOPPING;
             end
@@ -402,10 +419,12 @@ module tmb_march_seq
             state        <= (granted || ctrl.grant) ? ARRAY_RUNNING : ARRAY_WAITING;
             stop_cause   <= STOP_NONE;
             address_stop <= 1'b0;
+            bp0_behind   <= 1'b0;
           end else if (ctrl.clear) begin
             state        <= ARRAY_IDLE;
             stop_cause   <= STOP_NONE;
             address_stop <= 1'b0;
+            bp0_behind   <= 1'b0;
             fail_seen    <= 1'b0;
           end
         end
@@ -441,15 +460,15 @@ module tmb_march_seq
       || (state == ARRAY_WAITING && stop_request);
   assign entering_done = state == ARRAY_RUNNING && finish;
 
-  // A request or a late fail in the clock of DONE or STOPPED sets stop_cause at the same edge, so
+  // A request or a late cause in the clock of DONE or STOPPED sets stop_cause at the same edge, so
   // it is taken directly
   stop_cause_e done_cause;
   stop_cause_e stopped_cause;
 
-  assign done_cause = (address_stop && fail_halt) ? STOP_FAIL :
+  assign done_cause = fail_takeover ? STOP_FAIL : bp0_takeover ? STOP_BREAKPOINT0 :
       (stop_cause != STOP_NONE) ? stop_cause : stop_request ? request_cause : STOP_NONE;
   assign stopped_cause = (state == ARRAY_WAITING) ? request_cause :
-      (address_stop && fail_halt) ? STOP_FAIL : stop_cause;
+      fail_takeover ? STOP_FAIL : bp0_takeover ? STOP_BREAKPOINT0 : stop_cause;
 
   always_ff @(posedge clk) begin
     if (rst || start_accept || clear_accept) begin
