@@ -180,6 +180,15 @@ A stop taken during a pause is held as pending until the pause ends, since the p
 The sequencer stays in RUNNING to count the pause down but reports STOPPING from the clock the stop is
 taken.
 
+An address breakpoint's cause is taken in the clock in which the hitting operation issues. A fail halt
+that drains after it takes over, because it comes from an operation at or before the hit. A breakpoint 0
+halt takes over a breakpoint 1 address cause only when it comes from the compare of the hitting read
+itself, which the sequencer marks at issue when that read also carries a breakpoint 0 data compare.
+No operation issues after the hitting read, so its halt is the one that arrives in the clock in which
+the drain completes, and a breakpoint 0 halt of an earlier read arrives before that clock and leaves
+the cause alone. The run-cycle counter, the stop cause and the stop point are cleared by START and by
+CLEAR_STATUS.
+
 ``tmb_mem_wrap`` contains the main RAM (depth x (width + 2)) and the spare-row RAM (2 x (width + 2))
 behind the RAM wrappers ``tmb_ram_1p`` and ``tmb_ram_1r1w``. The sequencer's issue decision arrives
 late in its cycle, so the wrapper registers every test operation first. The next clock drives the
