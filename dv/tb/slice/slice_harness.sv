@@ -258,6 +258,8 @@ module slice_harness
   int     records;
   longint release_due          [$];
   int     drain_timer;
+  int     compares_seen;
+  int     halt_compare;
 
   always @(posedge clk) begin
     int results;
@@ -272,6 +274,7 @@ module slice_harness
       records = 0;
       release_due.delete();
       drain_timer = 0;
+      compares_seen <= 0;
       fail_fb.free_slots <= 4'd8;
       fail_fb.halt_cause <= STOP_NONE;
     end else begin
@@ -291,6 +294,8 @@ module slice_harness
           fail_fb.halt <= 1'b1;
           fail_fb.halt_cause <= data_hit[0] ? STOP_BREAKPOINT0 : STOP_BREAKPOINT1;
         end
+        halt_compare  <= compares_seen;
+        compares_seen <= compares_seen + 1;
       end
       if (knob_diagnosis) begin
         if (results > reserved_outstanding) begin
@@ -683,6 +688,10 @@ module slice_harness
   bit          request_in_running;
   int          hit_index;
   int          stop_count;
+  int          reads_issued;
+  int          hit_read;  // read index of an address hit, -1 for a write
+  int          bp0_taken_over;
+  int          bp0_left_alone;
 
   always @(posedge clk) begin
     array_state_e state;
@@ -690,6 +699,7 @@ module slice_harness
     state = ctrl.state;
     if (rst) begin
       done_seen = 1'b0;
+      reads_issued = 0;
     end else begin
       if (ctrl.grant) grant_cycle = cycle;
       if (ctrl.start && (state == ARRAY_IDLE || state == ARRAY_DONE)) begin
@@ -719,15 +729,27 @@ module slice_harness
             cause_locked = 1'b1;
             expected_cause = hit[0] ? STOP_BREAKPOINT0 : STOP_BREAKPOINT1;
             hit_index = hit[0] ? 0 : 1;
+            hit_read = (test.kind != OP_KIND_WRITE) ? reads_issued : -1;
             address_locked = 1'b1;
             address_stopped = 1'b1;
           end
         end
+        // Breakpoint 0 is the cause of two breakpoints on one read, whatever their forms
         if (address_locked && fail_fb.halt && fail_fb.halt_cause == STOP_FAIL) begin
           expected_cause = STOP_FAIL;
           address_locked = 1'b0;
+        end else if (address_locked && expected_cause == STOP_BREAKPOINT1 && fail_fb.halt &&
+                     fail_fb.halt_cause == STOP_BREAKPOINT0) begin
+          if (halt_compare == hit_read) begin
+            expected_cause = STOP_BREAKPOINT0;
+            address_locked = 1'b0;
+            bp0_taken_over++;
+          end else begin
+            bp0_left_alone++;
+          end
         end
       end
+      if (test.valid && test.kind != OP_KIND_WRITE) reads_issued++;
       if (state == ARRAY_DONE && !done_seen) begin
         done_seen  = 1'b1;
         done_cycle = cycle;
@@ -1165,6 +1187,9 @@ module slice_harness
     if (ctrl.state != ARRAY_IDLE) begin
       error("array not idle after the test, resetting it");
       reset_design();
+    end else if (ctrl.run_cycles != '0 || ctrl.stop_cause != STOP_NONE || ctrl.stop_element != '0 ||
+                 ctrl.stop_op != '0 || ctrl.stop_row != '0) begin
+      error($sformatf("idle array kept run cycles %0d or a stop", ctrl.run_cycles));
     end
     if (errors == 0) begin
       passed++;
@@ -1841,6 +1866,55 @@ module slice_harness
     run_algorithm(0, 1'b0);
     if (!cause_locked || !address_stopped) error("breakpoint on the last operation did not fire");
     if (ctrl.state != ARRAY_DONE) error("array not DONE after its last operation");
+    end_test();
+  endtask
+
+  // Breakpoint 1 hits a read by its address and breakpoint 0 by that read's data
+  task automatic test_two_breakpoints_one_read();
+    int row;
+    begin_test("two_breakpoints_one_read");
+    march_c_minus();
+    knob_raw = random.chance(50);
+    knob_check_gaps = 1'b0;
+    row = random.range(2, DEPTH - 1);
+    bp0_taken_over = 0;
+    knob_arm_at = DEPTH;
+    arm_valid = 2'b11;
+    arm_row[0] = ROW_BITS'(row);
+    arm_mask[0] = '1;
+    arm_row[1] = ROW_BITS'(row);
+    arm_mask[1] = '1;
+    arm_data = 2'b01;
+    bp_value[0] = '0;
+    bp_mask[0] = '0;
+    run_algorithm(0, 1'b0);
+    if (bp0_taken_over == 0) error("breakpoint 0 data hit never met the breakpoint 1 address hit");
+    end_test();
+  endtask
+
+  // A breakpoint 0 data hit of the read before an address hit of breakpoint 1 arrives after it
+  task automatic test_breakpoint0_earlier_read();
+    int row;
+    int column;
+    begin_test("breakpoint0_hit_of_earlier_read");
+    march_c_minus();
+    knob_raw = 1'b1;
+    knob_check_gaps = 1'b0;
+    row = random.range(3, DEPTH - 1);
+    column = random.range(0, WIDTH - 1);
+    main_faults.add(row - 1, column, 1'b1);
+    bp0_left_alone = 0;
+    knob_arm_at = DEPTH;
+    arm_valid = 2'b11;
+    arm_row[0] = '0;
+    arm_mask[0] = '0;
+    arm_row[1] = ROW_BITS'(row);
+    arm_mask[1] = '1;
+    arm_data = 2'b01;
+    bp_value[0] = data_word_t'(1) << column;
+    bp_mask[0] = data_word_t'(1) << column;
+    run_algorithm(0, 1'b0);
+    if (bp0_left_alone == 0) error("no breakpoint 0 hit of an earlier read met the address hit");
     end_test();
   endtask
 
@@ -2811,6 +2885,8 @@ module slice_harness
     end
     end_of_run_sweeps();
     for (int i = 0; i < RANDOM_RUNS; i++) test_random(i);
+    test_two_breakpoints_one_read();
+    test_breakpoint0_earlier_read();
 
     finished = 1'b1;
   end
