@@ -274,9 +274,9 @@ void ArrayModel::append(const Record& record) {
   }
 }
 
-void ArrayModel::note_compare(const NodeModel& node_model, int element, int op, int row, bool spare_hit,
-                              const Bits& main_syndrome, bool spare_valid, const Bits& spare_syndrome,
-                              const Bits& read_data, unsigned bp_pending, const EccDecoded* ecc) {
+unsigned ArrayModel::note_compare(const NodeModel& node_model, int element, int op, int row, bool spare_hit,
+                                  const Bits& main_syndrome, bool spare_valid, const Bits& spare_syndrome,
+                                  const Bits& read_data, unsigned bp_pending, const EccDecoded* ecc) {
   bool main_fail = main_syndrome.any() || (ecc && ecc->uncorrectable());
   bool spare_fail = spare_valid && spare_syndrome.any();
 
@@ -304,20 +304,25 @@ void ArrayModel::note_compare(const NodeModel& node_model, int element, int op, 
 
   // Stops decided at compare depend on pipeline timing
   if ((main_fail || spare_fail) && run.stop_on_fail) timing_stop_possible = true;
+  unsigned data_hits = 0;
   for (int index = 0; index < 2; index++) {
     if (!(bp_pending & (1u << index))) continue;
     const Breakpoint& bp = node_model.breakpoints[index];
     Bits mask = bp.data_mask.masked(144);
     Bits equal = ~(read_data ^ bp.data_value) & mask;
-    if (equal == mask) timing_stop_possible = true;
+    if (equal == mask) {
+      timing_stop_possible = true;
+      data_hits |= 1u << index;
+    }
   }
+  return data_hits;
 }
 
 uint32_t ArrayModel::fail_cols() const { return std::min(column_map.popcount(), 0xFFFF); }
 
 // One operation of an ECC-view run: the repaired view through the encoder and the decoder
 void ArrayModel::ecc_view_operation(NodeModel& node_model, int kind, int row, bool polarity, unsigned bp_pending,
-                                    bool& fail_here) {
+                                    bool& fail_here, unsigned& data_hits) {
   const int code_words = ecc_code_words(desc.width);
   const int data_width = desc.data_width();
   const int spare_row = spare_for(row);
@@ -346,7 +351,8 @@ void ArrayModel::ecc_view_operation(NodeModel& node_model, int kind, int row, bo
   if (decoded.event()) node_model.ecc_test_event(EccEvent::from_read(slot, row, spare_row >= 0, true, decoded));
   const Bits syndrome = (decoded.data ^ expected).masked(data_width);
   fail_here = syndrome.any() || decoded.uncorrectable();
-  note_compare(node_model, element, op, row, spare_row >= 0, syndrome, false, Bits{}, decoded.data, bp_pending, &decoded);
+  data_hits = note_compare(node_model, element, op, row, spare_row >= 0, syndrome, false, Bits{}, decoded.data, bp_pending,
+                           &decoded);
 }
 
 void ArrayModel::run_until_stop(NodeModel& node_model) {
@@ -386,8 +392,9 @@ void ArrayModel::run_until_stop(NodeModel& node_model) {
 
     // Operation
     bool fail_here = false;
+    unsigned data_hits = 0;
     if (run.ecc_view) {
-      ecc_view_operation(node_model, kind, row, polarity, bp_pending, fail_here);
+      ecc_view_operation(node_model, kind, row, polarity, bp_pending, fail_here, data_hits);
     } else if (run.raw_view) {
       Bits data = pattern(row, polarity, physical_width);
       bool spare_valid = row < 2;
@@ -405,8 +412,8 @@ void ArrayModel::run_until_stop(NodeModel& node_model) {
         }
         Bits main_syndrome = (actual ^ expected).masked(physical_width);
         fail_here = main_syndrome.any() || spare_syndrome.any();
-        note_compare(node_model, cursor.element, cursor.op, row, false, main_syndrome, spare_valid, spare_syndrome,
-                     actual.masked(width), bp_pending);
+        data_hits = note_compare(node_model, cursor.element, cursor.op, row, false, main_syndrome, spare_valid,
+                                 spare_syndrome, actual.masked(width), bp_pending);
       }
     } else {
       int spare_row = spare_for(row);
@@ -424,8 +431,8 @@ void ArrayModel::run_until_stop(NodeModel& node_model) {
         Bits actual = to_logical(physical);
         Bits syndrome = (actual ^ expected).masked(width);
         fail_here = syndrome.any();
-        note_compare(node_model, cursor.element, cursor.op, row, spare_row >= 0, syndrome, false, Bits{}, actual,
-                     bp_pending);
+        data_hits = note_compare(node_model, cursor.element, cursor.op, row, spare_row >= 0, syndrome, false, Bits{},
+                                 actual, bp_pending);
       }
     }
     time++;
@@ -441,29 +448,30 @@ void ArrayModel::run_until_stop(NodeModel& node_model) {
       cursor = Cursor{cursor.element + 1, 0, 0};
     }
 
-    if (address_hit >= 0 && cursor.element >= count) {
+    if (address_hit < 0) continue;
+
+    // Breakpoint 0 is the cause whenever it hits the same operation, data compare or not
+    uint32_t cause = (address_hit == 0 || (data_hits & 1u)) ? TMB_STOP_BREAKPOINT0 : TMB_STOP_BREAKPOINT1;
+    if (fail_here && run.stop_on_fail) cause = TMB_STOP_FAIL;
+    if (cursor.element >= count) {
       // The stop point lies past the last operation: the run ends, the cause stays
       state = TMB_ARRAY_DONE;
-      stop_cause = (fail_here && run.stop_on_fail) ? TMB_STOP_FAIL
-                                                     : (address_hit == 0 ? TMB_STOP_BREAKPOINT0 : TMB_STOP_BREAKPOINT1);
+      stop_cause = cause;
       stop_element = 0;
       stop_op = 0;
       stop_row = 0;
       return;
     }
-    if (address_hit >= 0) {
-      state = TMB_ARRAY_STOPPED;
-      stop_cause = (fail_here && run.stop_on_fail) ? TMB_STOP_FAIL
-                                                     : (address_hit == 0 ? TMB_STOP_BREAKPOINT0 : TMB_STOP_BREAKPOINT1);
-      stop_element = cursor.element;
-      stop_op = cursor.op;
-      stop_row = 0;
-      if (cursor.element < count && !(elements[cursor.element] & TMB_ELEMENT_PAUSE)) {
-        int next_order = (elements[cursor.element] >> TMB_ELEMENT_ORDER_SHIFT) & 3;
-        stop_row = address_at(next_order, cursor.step, node_model.stride_log2);
-      }
-      return;
+    state = TMB_ARRAY_STOPPED;
+    stop_cause = cause;
+    stop_element = cursor.element;
+    stop_op = cursor.op;
+    stop_row = 0;
+    if (!(elements[cursor.element] & TMB_ELEMENT_PAUSE)) {
+      int next_order = (elements[cursor.element] >> TMB_ELEMENT_ORDER_SHIFT) & 3;
+      stop_row = address_at(next_order, cursor.step, node_model.stride_log2);
     }
+    return;
   }
   state = TMB_ARRAY_DONE;
 }
@@ -477,7 +485,7 @@ std::vector<uint32_t> ArrayModel::status_words() const {
   uint32_t word1 = (static_cast<uint32_t>(stop_row) & 0xFFF) | (dropped << 16);
   uint32_t word2 = fail_reads | (fail_rows << 16);
   uint32_t word3 = fail_cols();
-  uint32_t word4 = 0;  // run cycles, checked against a range by the tests
+  uint32_t word4 = 0;  // run cycles: zero while IDLE, otherwise set by timing and checked against a range
   return {word0, word1, word2, word3, word4};
 }
 

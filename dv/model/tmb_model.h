@@ -197,14 +197,15 @@ class ArrayModel {
   Bits to_logical(const Bits& physical) const;
   int spare_for(int row) const;
   void append(const Record& record);
-  // ecc is the decode of an ECC-view read, whose record carries the code words' results
-  void note_compare(const NodeModel& node_model, int element, int op, int row, bool spare_hit,
-                    const Bits& main_syndrome, bool spare_valid, const Bits& spare_syndrome,
-                    const Bits& read_data, unsigned bp_pending, const EccDecoded* ecc = nullptr);
+  // ecc is the decode of an ECC-view read, whose record carries the code words' results. Returns the
+  // data breakpoints that hit
+  unsigned note_compare(const NodeModel& node_model, int element, int op, int row, bool spare_hit,
+                        const Bits& main_syndrome, bool spare_valid, const Bits& spare_syndrome,
+                        const Bits& read_data, unsigned bp_pending, const EccDecoded* ecc = nullptr);
   Record make_record(int element, int op, int row, bool spare_row_record, bool spare_flag,
                      const Bits& syndrome) const;
   void ecc_view_operation(NodeModel& node_model, int kind, int row, bool polarity, unsigned bp_pending,
-                          bool& fail_here);
+                          bool& fail_here, unsigned& data_hits);
 };
 
 // Test writes and reads of an ECC-view run as they reach the node's ECC state, in issue order

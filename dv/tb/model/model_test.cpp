@@ -649,6 +649,73 @@ static void stop_cases() {
   check(quiet.operations(0) == 0 && response.status() == TMB_ST_STATE_ERROR, "STOP of a pause-only run refused");
 }
 
+// Two breakpoints on one read of row 'row', and a clear after the run
+static void breakpoint_cases() {
+  BuildConfig build = BuildConfig::small();
+  auto request = [](uint32_t slots, uint32_t opcode, std::vector<uint32_t> payload) {
+    static uint32_t seq = 0;
+    return Packet::request(tmb_route_unicast(0, slots), opcode, seq++, std::move(payload));
+  };
+  auto address_bp = [](uint32_t index, int row) { return std::vector<uint32_t>{index, static_cast<uint32_t>(row), 0xFFFu}; };
+  auto data_bp = [](uint32_t index, int row) {
+    std::vector<uint32_t> payload{index | TMB_BP_DATA_COMPARE, static_cast<uint32_t>(row), 0xFFFu};
+    payload.resize(TMB_BP_WORDS_DATA, 0);
+    return payload;
+  };
+  const uint32_t up_w0 = tmb_march_element(TMB_ORDER_UP, 1, std::vector<uint32_t>{2}.data());
+  const uint32_t up_r0 = tmb_march_element(TMB_ORDER_UP, 1, std::vector<uint32_t>{0}.data());
+  struct Case {
+    const char* name;
+    bool data0;
+    bool data1;
+  };
+  const Case cases[] = {{"data compare on 0, address on 1", true, false},
+                        {"address on 0, data compare on 1", false, true},
+                        {"address on both", false, false}};
+  for (const Case& item : cases) {
+    for (int row : {17, 63}) {
+      Model model(build);
+      NodeModel& node = *model.nodes[0];
+      ArrayModel& array = *node.arrays[0];
+      const std::string name = std::string(item.name) + ", row " + std::to_string(row);
+      node.execute(request(0, TMB_OP_CONFIG_ALG, {1u, up_w0}));
+      node.execute(request(1, TMB_OP_START, {TMB_START_RAW_VIEW, 0}));
+      array.in_flight = false;  // the testbench saw DONE
+      node.execute(request(1, TMB_OP_CLEAR_STATUS, {}));
+      node.execute(request(0, TMB_OP_CONFIG_ALG, {1u, up_r0}));
+      node.execute(request(0, TMB_OP_SET_BP, item.data0 ? data_bp(0, row) : address_bp(0, row)));
+      node.execute(request(0, TMB_OP_SET_BP, item.data1 ? data_bp(1, row) : address_bp(1, row)));
+      const Packet started = node.execute(request(1, TMB_OP_START, {TMB_START_RAW_VIEW, 0}));
+      const bool last = row == build.slot[0].depth - 1;
+      const uint32_t state = last ? TMB_ARRAY_DONE : TMB_ARRAY_STOPPED;
+      const int point_row = last ? 0 : row + 1;
+      check(started.status() == TMB_ST_OK && array.state == state && array.stop_cause == TMB_STOP_BREAKPOINT0 &&
+                array.stop_element == 0 && array.stop_op == 0 && array.stop_row == point_row,
+            name + ": breakpoint 0 is the cause, stop point after the read");
+    }
+  }
+
+  // CLEAR_STATUS leaves the slot's words as a reset does
+  Model model(build);
+  NodeModel& node = *model.nodes[0];
+  const std::vector<uint32_t> reset_words = node.arrays[0]->status_words();
+  node.execute(request(0, TMB_OP_CONFIG_ALG, {1u, up_w0}));
+  node.execute(request(0, TMB_OP_SET_BP, address_bp(0, 5)));
+  node.execute(request(1, TMB_OP_START, {TMB_START_RAW_VIEW | TMB_START_STOP_ON_FAIL, 0}));
+  const bool stopped = node.arrays[0]->state == TMB_ARRAY_STOPPED;
+  const Packet cleared = node.execute(request(1, TMB_OP_CLEAR_STATUS, {}));
+  check(stopped && cleared.status() == TMB_ST_OK && reset_words == std::vector<uint32_t>(5, 0) &&
+            node.arrays[0]->status_words() == reset_words,
+        "slot words of a stopped array after CLEAR_STATUS equal those after reset");
+  node.execute(request(0, TMB_OP_CLEAR_BP, {1}));
+  node.execute(request(1, TMB_OP_START, {TMB_START_DIAGNOSIS, 0}));
+  const bool done = node.arrays[0]->state == TMB_ARRAY_DONE && node.arrays[0]->status_words() != reset_words;
+  node.arrays[0]->in_flight = false;
+  const Packet done_cleared = node.execute(request(1, TMB_OP_CLEAR_STATUS, {}));
+  check(done && done_cleared.status() == TMB_ST_OK && node.arrays[0]->status_words() == reset_words,
+        "slot words of a done array after CLEAR_STATUS equal those after reset");
+}
+
 static void framer_cases() {
   BuildConfig build = BuildConfig::small();
   Model model(build);
@@ -865,6 +932,7 @@ int main() {
   bound_cases();
   march_cases();
   stop_cases();
+  breakpoint_cases();
   framer_cases();
   scan_cases();
   budget_cases();
