@@ -925,6 +925,13 @@ void ModelBridge::compare_slot_status(int node, int slot, const uint32_t* want, 
                                hex_word(want[1]) + " " + hex_word(want[2]) + " " + hex_word(want[3]));
     }
 
+    // Run cycles of an idle array, zeroed by reset and CLEAR_STATUS
+    if (field(want[0], 0, 3) == TMB_ARRAY_IDLE) {
+      harness.check(seen[4] == want[4], where + " in state " + std::to_string(seen_state) + " reads " +
+                                            std::to_string(seen[4]) + " run cycles where the model's idle array has " +
+                                            std::to_string(want[4]));
+    }
+
     // Run cycles of a whole run without stops
     if (seen_state == TMB_ARRAY_DONE && watch.timing_stops == 0 && watch.exact_stops == 0 &&
         field(want[0], 0, 3) == TMB_ARRAY_DONE) {
