@@ -23,17 +23,18 @@ Some results depend on pipeline timing and are not predicted exactly:
 
 - the stop point of a stop decided at compare (stop on fail, data breakpoint) or by a STOP command,
 - the number of records in a fail FIFO while its array runs,
-- the run cycle counters.
+- the run cycle counters of an array that is not idle.
 
 For these the tests check properties instead. A READ_FAIL response must return the next records of the
 model's stream in order. A stop point must lie after the operation that caused it. The concatenated fail
 stream of a run with stops must equal the model's uninterrupted stream. Run cycles are checked against
-the cycle budget.
+the cycle budget, and an idle array must read zero run cycles, as after a reset.
 
 The model also holds the power scheduler's lower bound (the three terms of the specification), a
 packing that computes array ranks for a budget, and an event-driven schedule of the two-clock grant
 rule. ``make test-model`` checks the model itself on hand-worked cases: CRC, the wave term of the bound,
-March C- on a good and a faulty array, and the framer's rules.
+March C- on a good and a faulty array, the stop cause of two breakpoints on one read in each pair of
+forms, the slot words after CLEAR_STATUS, and the framer's rules.
 
 Harness
 -------
@@ -389,6 +390,15 @@ reset or the clock after, and seeds 2 to 6 each do.
      - data breakpoints with a spare column and a spare row cell stuck at 1. In the raw view the
        compare sees the main row's data columns only, and in both views a mask bit above the width
        compares with zero
+   * - ``bp_pair_data_address``
+     - small build, breakpoint 0 with a data compare that every read matches and breakpoint 1 in the
+       address form, both on one row of a one-read element, at a row from the seed and at the last row.
+       The stop cause must be breakpoint 0, and the stop point that of the address hit, at STOPPED
+       and at DONE
+   * - ``bp_pair_address_data``
+     - small build, the same with the address form on breakpoint 0 and the data compare on breakpoint 1
+   * - ``bp_pair_address_address``
+     - small build, the same with both breakpoints in the address form
    * - ``tap_long_packet_scan``
      - every word of three TAP packets in a PACKET scan of 35 to 74 bits with other data shifted in
        first, and scans of 3 to 33 bits between them. Responses and the TAP port's counters against
@@ -430,6 +440,12 @@ reset or the clock after, and seeds 2 to 6 each do.
      - small build, the STATUS register with arrays running, failed, done and stopped, compared with the
        array states that READ_STATUS gives before and after the capture, and the TAP error sum after one
        error of each kind that it counts on the TAP port and a CRC error on the parallel port
+   * - ``clear_run_cycles_done``
+     - small build, March C- on a 64-word array to DONE, then CLEAR_STATUS from each port in turn. The
+       slot words, run cycles included, must equal those after a reset in READ_STATUS from both ports
+   * - ``clear_run_cycles_stopped``
+     - small build, the same check after CLEAR_STATUS of an array stopped on a fail and of one stopped
+       by STOP in mid-run
    * - ``status_error_saturation``
      - small build, long list, a run of sync words on the TAP that fails a header at every word. The
        error sum in STATUS stops at 255 and keeps that value through a TAP reset
