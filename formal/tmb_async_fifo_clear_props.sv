@@ -23,6 +23,7 @@ module tmb_async_fifo_clear_props #(
 
   logic             write_ready;
   logic             write_active;
+  logic [$clog2(DEPTH):0] write_count;
   logic             read_valid;
   logic [WIDTH-1:0] read_data;
   logic             read_active;
@@ -39,6 +40,7 @@ module tmb_async_fifo_clear_props #(
       .write_ready (write_ready),
       .write_data  (write_data),
       .write_active(write_active),
+      .write_count(write_count),
       .read_clk    (read_clk),
       .read_rst    (read_rst),
       .read_flush  (read_flush),

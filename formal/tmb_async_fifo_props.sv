@@ -18,6 +18,7 @@ module tmb_async_fifo_props #(
 
   logic             write_ready;
   logic             write_active;
+  logic [POINTER_BITS-1:0] write_count;
   logic             read_valid;
   logic [WIDTH-1:0] read_data;
   logic             read_active;
@@ -34,6 +35,7 @@ module tmb_async_fifo_props #(
       .write_ready (write_ready),
       .write_data  (write_data),
       .write_active(write_active),
+      .write_count(write_count),
       .read_clk    (read_clk),
       .read_rst    (read_rst),
       .read_flush  (1'b0),
@@ -113,6 +115,15 @@ module tmb_async_fifo_props #(
   always_comb begin
     if (write_started && read_started) begin
       assume (!(tracked_in && write_push && pushes == tracked_serial));
+    end
+  end
+
+  // WRITE COUNT
+  // The write side's count covers every word not yet read, and never more than DEPTH
+  always_comb begin
+    if (write_started && read_started && dut.write_open) begin
+      assert (write_count <= POINTER_BITS'(DEPTH));
+      assert (write_count >= POINTER_BITS'(dut.write_pointer - dut.read_pointer));
     end
   end
 

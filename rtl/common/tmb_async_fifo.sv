@@ -7,13 +7,14 @@ module tmb_async_fifo #(
     localparam int POINTER_BITS = INDEX_BITS + 1
 ) (
     // WRITE SIDE
-    input  logic             write_clk,
-    input  logic             write_rst,
-    input  logic             write_flush,
-    input  logic             write_valid,
-    output logic             write_ready,
-    input  logic [WIDTH-1:0] write_data,
-    output logic             write_active,
+    input  logic                    write_clk,
+    input  logic                    write_rst,
+    input  logic                    write_flush,
+    input  logic                    write_valid,
+    output logic                    write_ready,
+    input  logic [       WIDTH-1:0] write_data,
+    output logic                    write_active,
+    output logic [POINTER_BITS-1:0] write_count,   // words held, as the write side sees the reads
 
     // READ SIDE
     input  logic             read_clk,
@@ -64,6 +65,15 @@ module tmb_async_fifo #(
 
   function automatic logic [POINTER_BITS-1:0] to_gray(logic [POINTER_BITS-1:0] binary);
     return binary ^ (binary >> 1);
+  endfunction
+
+  function automatic logic [POINTER_BITS-1:0] to_binary(logic [POINTER_BITS-1:0] gray);
+    logic [POINTER_BITS-1:0] binary;
+    binary[POINTER_BITS-1] = gray[POINTER_BITS-1];
+    for (int i = POINTER_BITS - 2; i >= 0; i--) begin
+      binary[i] = binary[i+1] ^ gray[i];
+    end
+    return binary;
   endfunction
 
   logic [WIDTH-1:0] storage[DEPTH];
@@ -137,6 +147,9 @@ module tmb_async_fifo #(
   assign write_push = write_valid && write_ready;
   assign write_active = write_open;
   assign write_zero = (write_state != SIDE_RUN) || write_respond;
+
+  // A FIFO that is being cleared holds nothing that will be read
+  assign write_count = write_open ? write_pointer - to_binary(read_seen.gray) : '0;
 
   always_comb begin
     write_state_next = write_state;

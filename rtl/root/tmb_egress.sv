@@ -2,8 +2,11 @@
 module tmb_egress
   import tmb_pkg::*;
 #(
-    parameter  int BUFFER_WORDS = 128,
-    localparam int COUNT_BITS   = $clog2(BUFFER_WORDS + 1)
+    parameter  int BUFFER_WORDS   = 128,
+    parameter  int TAP_FIFO_DEPTH = 8,
+    localparam int COUNT_BITS     = $clog2(BUFFER_WORDS + 1),
+    localparam int TAP_FIFO_BITS  = $clog2(TAP_FIFO_DEPTH) + 1,
+    localparam int WAITING_BITS   = $clog2(BUFFER_WORDS + TAP_FIFO_DEPTH + 2)
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -23,10 +26,15 @@ module tmb_egress
     // TEST PORTS
     tmb_word_if.source parallel_out,
     tmb_word_if.source tap_out,
+    output logic tap_out_last,
+
+    // TAP CROSSING
+    input logic [TAP_FIFO_BITS-1:0] tap_fifo_words,
+    input logic [TAP_FIFO_BITS-1:0] tap_fifo_answers,
 
     // STATUS
-    output logic [           1:0][COUNTER_BITS-1:0] stale_drops,
-    output logic [COUNT_BITS-1:0]                   tap_words_waiting
+    output logic [1:0][COUNTER_BITS-1:0] stale_drops,
+    output logic [WAITING_BITS-1:0] tap_words_waiting
 );
 
   localparam int SOURCES = 4;
@@ -39,6 +47,7 @@ module tmb_egress
   localparam int RESERVE_BITS = COUNT_BITS + 1;
   localparam int SIZE_BITS = 7;
   localparam int RESPONSE_OVERHEAD = 4;  // sync, route, command and CRC words
+  localparam int DROP_BITS = COUNT_BITS + 1;
 
   typedef enum logic [1:0] {
     WRITE_IDLE,
@@ -300,27 +309,46 @@ module tmb_egress
     end
 
     // STALE RESPONSES
+    // A response picked stale counts at its pick, and the responses cut off by a flush count in
+    // the clock after it
+    logic [ DROP_BITS-1:0] flush_drops;
+    logic [COUNTER_BITS:0] stale_sum;
+
+    assign stale_sum = (COUNTER_BITS + 1)'(stale_drops[p]) + (COUNTER_BITS + 1)'(flush_drops)
+        + (COUNTER_BITS + 1)'(start_drop[p]);
+
     always_ff @(posedge clk) begin
       if (rst) begin
         stale_drops[p] <= '0;
-      end else if (start_drop[p] && (stale_drops[p] != '1)) begin
-        stale_drops[p] <= stale_drops[p] + 1'b1;
+      end else if (stale_sum[COUNTER_BITS]) begin
+        stale_drops[p] <= '1;
+      end else begin
+        stale_drops[p] <= stale_sum[COUNTER_BITS-1:0];
       end
     end
 
     // BUFFER
+    // The TAP buffer keeps a last-word flag beside each word, so that a flush can count the
+    // responses it cuts off
+    localparam int ENTRY_BITS = (p == PORT_TAP) ? WORD_BITS + 1 : WORD_BITS;
+    logic [ENTRY_BITS-1:0] push_entry;
+    logic [ENTRY_BITS-1:0] pop_entry;
+
+    assign push_entry = ENTRY_BITS'({queue_release[p], fifo_push_data[p]});
+    assign fifo_pop_data = pop_entry[WORD_BITS-1:0];
+
     tmb_fifo #(
-        .WIDTH(WORD_BITS),
+        .WIDTH(ENTRY_BITS),
         .DEPTH(BUFFER_WORDS)
     ) buffer (
         .clk      (clk),
         .rst      (rst),
         .flush    (port_flush[p]),
         .push     (fifo_push[p]),
-        .push_data(fifo_push_data[p]),
+        .push_data(push_entry),
         .full     (fifo_full[p]),
         .pop      (fifo_pop),
-        .pop_data (fifo_pop_data),
+        .pop_data (pop_entry),
         .empty    (fifo_empty),
         .count    (fifo_count[p])
     );
@@ -364,15 +392,52 @@ module tmb_egress
       end
     end
 
-    // Words waiting for the TAP bridge
-    if (p == PORT_TAP) begin : g_waiting
+    // TAP RESPONSES
+    if (p == PORT_TAP) begin : g_tap
+      logic out_last;
+      logic [COUNT_BITS-1:0] open_answers;  // started, last word not yet in the crossing
+
+      always_ff @(posedge clk) begin
+        if (rst || port_flush[p]) begin
+          out_last <= 1'b0;
+        end else if (fifo_pop) begin
+          out_last <= pop_entry[WORD_BITS];
+        end
+      end
+
+      assign tap_out_last = out_last;
+
+      always_ff @(posedge clk) begin
+        if (rst || port_flush[p]) begin
+          open_answers <= '0;
+        end else begin
+          open_answers <= open_answers + COUNT_BITS'(start_write[p])
+              - COUNT_BITS'(out_valid[p] && out_ready[p] && out_last);
+        end
+      end
+
+      // Every response with a word still held here or in the crossing is cut off by the flush,
+      // the one being written included
+      always_ff @(posedge clk) begin
+        if (rst || !port_flush[p]) begin
+          flush_drops <= '0;
+        end else begin
+          flush_drops <= DROP_BITS'(open_answers) + DROP_BITS'(tap_fifo_answers);
+        end
+      end
+
+      // Words waiting for the TAP, up to the host's fetch
       always_ff @(posedge clk) begin
         if (rst) begin
           tap_words_waiting <= '0;
         end else begin
-          tap_words_waiting <= fifo_count[p] + COUNT_BITS'(out_valid[p]);
+          tap_words_waiting <= WAITING_BITS'(fifo_count[p]) + WAITING_BITS'(out_valid[p])
+              + WAITING_BITS'(tap_fifo_words);
         end
       end
+    end else begin : g_parallel
+      // Only the TAP port is ever flushed
+      assign flush_drops = '0;
     end
 
   end

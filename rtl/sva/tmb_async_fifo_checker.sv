@@ -20,6 +20,7 @@ module tmb_async_fifo_checker #(
     input logic                     write_full,
     input logic                     write_open,
     input logic                     write_respond,
+    input logic [ POINTER_BITS-1:0] write_count,
     input logic                     read_clk,
     input logic                     read_clear,
     input logic [              2:0] read_state,
@@ -67,6 +68,15 @@ module tmb_async_fifo_checker #(
       read_seen[POINTER_BITS-1:0]
   )) <= POINTER_BITS'(DEPTH)))
   else $error("tmb_async_fifo: write side sees more than DEPTH words");
+
+  // The count and the full flag come from the same copy of the read pointer, one in binary and
+  // one in gray, so they must agree
+  assert property (@(posedge write_clk) disable iff (write_clear)
+      write_open |-> (write_count == POINTER_BITS'(DEPTH)) == write_full)
+  else $error("tmb_async_fifo: write count disagrees with the full flag");
+
+  assert property (@(posedge write_clk) !write_open |-> write_count == '0)
+  else $error("tmb_async_fifo: write count not zero while the FIFO is cleared");
 
   assert property (@(posedge write_clk) disable iff (write_clear)
       (write_out[REQUEST] == (write_state == SIDE_RAISE || write_state == SIDE_RAISE_AGAIN)) &&
@@ -226,6 +236,7 @@ bind tmb_async_fifo tmb_async_fifo_checker #(
     .write_full(write_full),
     .write_open(write_open),
     .write_respond(write_respond),
+    .write_count(write_count),
     .read_clk(read_clk),
     .read_clear(read_clear),
     .read_state(read_state),

@@ -4,24 +4,33 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tmb_tap_bridge_checker
   import tmb_pkg::*;
-(
-    input logic  tck,
-    input logic  tap_in_reset,
-    input logic  packet_in_ready,
-    input logic  packet_out_valid,
-    input logic  packet_write,
-    input logic  packet_read,
-    input logic  snapshot_boot_done,
+#(
+    parameter  int FIFO_DEPTH = 8,
+    localparam int COUNT_BITS = $clog2(FIFO_DEPTH) + 1
+) (
+    input logic tck,
+    input logic tap_in_reset,
+    input logic packet_in_ready,
+    input logic packet_out_valid,
+    input logic packet_write,
+    input logic packet_read,
+    input logic snapshot_boot_done,
     input word_t status_snapshot,
-    input logic  inbound_ready,
-    input logic  clk,
-    input logic  rst,
-    input logic  tap_reset,
-    input logic  tap_in_reset_clk,
-    input logic  framer_valid,
-    input logic  framer_ready,
+    input logic inbound_ready,
+    input logic clk,
+    input logic rst,
+    input logic tap_reset,
+    input logic tap_in_reset_clk,
+    input logic framer_valid,
+    input logic framer_ready,
     input word_t framer_data,
-    input logic  egress_ready
+    input logic egress_ready,
+    input logic outbound_active,
+    input logic outbound_push,
+    input logic outbound_retire,
+    input logic [COUNT_BITS-1:0] unretired,
+    input logic [COUNT_BITS-1:0] outbound_words,
+    input logic [COUNT_BITS-1:0] outbound_answers
 );
 
   // CORE SIDE
@@ -39,6 +48,22 @@ module tmb_tap_bridge_checker
       framer_data
   ))
   else $error("tmb_tap_bridge: inbound word withdrawn before the framer took it");
+
+  // OUTBOUND COUNTS
+  assert property (@(posedge clk) disable iff (rst)
+      unretired <= COUNT_BITS'(FIFO_DEPTH) && outbound_answers <= unretired)
+  else $error("tmb_tap_bridge: more outbound flags held than the FIFO holds");
+
+  assert property (@(posedge clk) disable iff (rst) outbound_active |-> outbound_words <= unretired)
+  else $error("tmb_tap_bridge: outbound FIFO holds a word that was never handed over");
+
+  // A flag is overwritten only in the clock in which it is retired
+  assert property (@(posedge clk) disable iff (rst)
+      outbound_push && unretired == COUNT_BITS'(FIFO_DEPTH) |-> outbound_retire)
+  else $error("tmb_tap_bridge: last-word flag overwritten before it was retired");
+
+  assert property (@(posedge clk) disable iff (rst) tap_reset |=> outbound_answers == '0 && unretired == '0)
+  else $error("tmb_tap_bridge: outbound counts kept through a TAP reset");
 
   // TCK SIDE
   assert property (@(posedge tck) tap_in_reset |-> !packet_in_ready && !packet_out_valid)
@@ -61,7 +86,9 @@ module tmb_tap_bridge_checker
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind tmb_tap_bridge tmb_tap_bridge_checker tap_bridge_checker (
+bind tmb_tap_bridge tmb_tap_bridge_checker #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) tap_bridge_checker (
     .tck(tck),
     .tap_in_reset(tap_in_reset),
     .packet_in_ready(packet_in_ready),
@@ -78,5 +105,11 @@ bind tmb_tap_bridge tmb_tap_bridge_checker tap_bridge_checker (
     .framer_valid(to_framer.valid),
     .framer_ready(to_framer.ready),
     .framer_data(to_framer.data),
-    .egress_ready(from_egress.ready)
+    .egress_ready(from_egress.ready),
+    .outbound_active(outbound_write_active),
+    .outbound_push(outbound_push),
+    .outbound_retire(outbound_retire),
+    .unretired(unretired),
+    .outbound_words(outbound_words),
+    .outbound_answers(outbound_answers)
 );

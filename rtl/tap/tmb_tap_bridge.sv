@@ -2,7 +2,8 @@
 module tmb_tap_bridge
   import tmb_pkg::*;
 #(
-    parameter int FIFO_DEPTH = 8
+    parameter  int FIFO_DEPTH = 8,
+    localparam int COUNT_BITS = $clog2(FIFO_DEPTH) + 1
 ) (
     // TCK SIDE
     input  logic  tck,
@@ -16,13 +17,16 @@ module tmb_tap_bridge
     output word_t status_snapshot,
 
     // CORE SIDE
-    input  logic              clk,
-    input  logic              rst,
-    input  logic              boot_done,
-    input  word_t             status,
-    output logic              tap_reset,
-           tmb_word_if.source to_framer,
-           tmb_word_if.sink   from_egress
+    input  logic                               clk,
+    input  logic                               rst,
+    input  logic                               boot_done,
+    input  word_t                              status,
+    output logic                               tap_reset,
+           tmb_word_if.source                  to_framer,
+           tmb_word_if.sink                    from_egress,
+    input  logic                               from_egress_last,
+    output logic              [COUNT_BITS-1:0] outbound_words,
+    output logic              [COUNT_BITS-1:0] outbound_answers
 );
 
   localparam int STATUS_DEPTH = 2;
@@ -55,11 +59,12 @@ module tmb_tap_bridge
   assign tap_reset = tap_in_reset_clk && !tap_in_reset_last;
 
   // INBOUND WORDS
-  logic  inbound_ready;
-  logic  inbound_read_active;
-  logic  inbound_active;
-  logic  inbound_valid;
-  word_t inbound_data;
+  logic                   inbound_ready;
+  logic                   inbound_read_active;
+  logic                   inbound_active;
+  logic                   inbound_valid;
+  word_t                  inbound_data;
+  logic  [COUNT_BITS-1:0] inbound_write_count;
 
   tmb_async_fifo #(
       .WIDTH(WORD_BITS),
@@ -72,6 +77,7 @@ module tmb_tap_bridge
       .write_ready(inbound_ready),
       .write_data(packet_write_data),
       .write_active(inbound_active),
+      .write_count(inbound_write_count),
       .read_clk(clk),
       .read_rst(rst),
       .read_flush(tap_reset),
@@ -101,6 +107,7 @@ module tmb_tap_bridge
       .write_ready(outbound_ready),
       .write_data(from_egress.data),
       .write_active(outbound_write_active),
+      .write_count(outbound_words),
       .read_clk(tck),
       .read_rst(tap_in_reset),
       .read_flush(1'b0),
@@ -112,16 +119,61 @@ module tmb_tap_bridge
 
   assign from_egress.ready = outbound_ready;
 
+  // OUTBOUND RESPONSES
+  // The core keeps the last-word flag of every word it hands to the outbound FIFO and retires the
+  // flags one per clock as the FIFO's read pointer comes back, so a TAP reset knows how many
+  // responses it cuts off. The TCK side takes at most one word per DR scan, so the retiring never
+  // falls behind by more than the word just fetched.
+  localparam int INDEX_BITS = COUNT_BITS - 1;
+
+  logic outbound_push;
+  logic outbound_retire;
+  logic [FIFO_DEPTH-1:0] last_flags;
+  logic [INDEX_BITS-1:0] push_index;
+  logic [INDEX_BITS-1:0] retire_index;
+  logic [COUNT_BITS-1:0] unretired;  // words handed over and not yet retired
+
+  assign outbound_push   = from_egress.valid && outbound_ready;
+  assign outbound_retire = outbound_write_active && (unretired != outbound_words);
+
+  always_ff @(posedge clk) begin
+    if (rst || tap_reset) begin
+      push_index <= '0;
+      retire_index <= '0;
+      unretired <= '0;
+      outbound_answers <= '0;
+    end else begin
+      if (outbound_push) begin
+        push_index <= push_index + 1'b1;
+      end
+      if (outbound_retire) begin
+        retire_index <= retire_index + 1'b1;
+      end
+      unretired <= unretired + COUNT_BITS'(outbound_push) - COUNT_BITS'(outbound_retire);
+      outbound_answers <= outbound_answers + COUNT_BITS'(outbound_push && from_egress_last)
+          - COUNT_BITS'(outbound_retire && last_flags[retire_index]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_flags <= '0;
+    end else if (outbound_push) begin
+      last_flags[push_index] <= from_egress_last;
+    end
+  end
+
   // STATUS SNAPSHOT
   // The core pushes its status whenever the two-entry FIFO has room, and the TCK side pops every
   // word into the snapshot. While the crossing is being cleared the snapshot reads zero.
-  logic  status_valid;
-  logic  status_active;
-  logic  status_write_ready;
-  logic  status_write_active;
+  logic status_valid;
+  logic status_active;
+  logic status_write_ready;
+  logic status_write_active;
   word_t status_word;
   word_t status_data;
   word_t snapshot;
+  logic [$clog2(STATUS_DEPTH):0] status_write_count;
 
   always_comb begin
     status_word = status;
@@ -140,6 +192,7 @@ module tmb_tap_bridge
       .write_ready(status_write_ready),
       .write_data(status_word),
       .write_active(status_write_active),
+      .write_count(status_write_count),
       .read_clk(tck),
       .read_rst(tap_in_reset),
       .read_flush(1'b0),
@@ -173,12 +226,13 @@ module tmb_tap_bridge
     status_snapshot[STATUS_READY_BIT] = packet_ready;
   end
 
-  // The clk side reads only the FIFOs' data flags, the TCK side decides readiness. The core's own
+  // The clk side reads only the FIFOs' data flags and the outbound counts, the TCK side decides
+  // readiness. The core's own
   // bits 0 and 2 are replaced above.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_flags;
-  assign unused_flags = ^{inbound_read_active, outbound_write_active, status_write_ready,
-                          status_write_active, status[STATUS_BOOT_DONE_BIT],
+  assign unused_flags = ^{inbound_read_active, inbound_write_count, status_write_ready,
+                          status_write_active, status_write_count, status[STATUS_BOOT_DONE_BIT],
                           status[STATUS_READY_BIT], snapshot[STATUS_READY_BIT]};
   // verilator lint_on UNUSEDSIGNAL
 

@@ -58,6 +58,7 @@ module tmb_top
 );
 
   localparam int ERROR_SUM_BITS = COUNTER_BITS + 3;
+  localparam int TAP_FIFO_DEPTH = 8;
 
   // RESETS
   logic rst;
@@ -82,6 +83,9 @@ module tmb_top
 
   tmb_word_if tap_words ();
   tmb_word_if tap_responses ();
+  logic tap_response_last;
+  logic [$clog2(TAP_FIFO_DEPTH):0] tap_outbound_words;
+  logic [$clog2(TAP_FIFO_DEPTH):0] tap_outbound_answers;
 
   tmb_tap #(
       .IDCODE(IDCODE)
@@ -102,7 +106,9 @@ module tmb_top
       .status           (status_snapshot)
   );
 
-  tmb_tap_bridge tap_bridge (
+  tmb_tap_bridge #(
+      .FIFO_DEPTH(TAP_FIFO_DEPTH)
+  ) tap_bridge (
       .tck              (tck),
       .tap_in_reset     (tap_in_reset),
       .packet_in_ready  (packet_in_ready),
@@ -118,7 +124,10 @@ module tmb_top
       .status           (status_word),
       .tap_reset        (tap_reset),
       .to_framer        (tap_words),
-      .from_egress      (tap_responses)
+      .from_egress      (tap_responses),
+      .from_egress_last (tap_response_last),
+      .outbound_words   (tap_outbound_words),
+      .outbound_answers (tap_outbound_answers)
   );
 
   // PARALLEL PORT
@@ -414,9 +423,11 @@ module tmb_top
   );
 
   // EGRESS
-  logic [$clog2(129)-1:0] tap_words_waiting;
+  logic [$clog2(128 + TAP_FIFO_DEPTH + 2)-1:0] tap_words_waiting;
 
-  tmb_egress egress (
+  tmb_egress #(
+      .TAP_FIFO_DEPTH(TAP_FIFO_DEPTH)
+  ) egress (
       .clk              (clk),
       .rst              (rst),
       .tap_reset        (tap_reset),
@@ -429,6 +440,9 @@ module tmb_top
       .tap_reserve      (tap_reserve),
       .parallel_out     (parallel_responses),
       .tap_out          (tap_responses),
+      .tap_out_last     (tap_response_last),
+      .tap_fifo_words   (tap_outbound_words),
+      .tap_fifo_answers (tap_outbound_answers),
       .stale_drops      (stale_drops),
       .tap_words_waiting(tap_words_waiting)
   );

@@ -15,6 +15,7 @@ module tb_async_fifo;
   logic write_valid = 1'b0;
   logic write_ready;
   logic write_active;
+  logic [$clog2(DEPTH):0] write_count;
   logic [WIDTH-1:0] write_data = '0;
   logic read_valid;
   logic read_ready = 1'b0;
@@ -36,6 +37,7 @@ module tb_async_fifo;
       .write_ready(write_ready),
       .write_data(write_data),
       .write_active(write_active),
+      .write_count(write_count),
       .read_clk(read_clk),
       .read_rst(read_rst),
       .read_flush(read_flush),

@@ -93,6 +93,9 @@ module tb_tap;
   logic  tap_reset;
   tmb_word_if to_framer ();
   tmb_word_if from_egress ();
+  logic from_egress_last;
+  logic [3:0] outbound_words;
+  logic [3:0] outbound_answers;
 
   tmb_tap #(
       .IDCODE(TEST_IDCODE)
@@ -129,7 +132,10 @@ module tb_tap;
       .status(status),
       .tap_reset(tap_reset),
       .to_framer(to_framer),
-      .from_egress(from_egress)
+      .from_egress(from_egress),
+      .from_egress_last(from_egress_last),
+      .outbound_words(outbound_words),
+      .outbound_answers(outbound_answers)
   );
 
   // RESULTS
@@ -147,6 +153,7 @@ module tb_tap;
   // PACKET SCOREBOARDS
   typedef struct {
     word_t data;
+    bit    last;
     int    session;
     int    core_epoch;
   } entry_t;
@@ -353,8 +360,8 @@ module tb_tap;
     if (model == S_UPDATE_DR && pending_armed) begin
       if (first_bit && pending_in_valid && shift_bits >= PACKET_DR_BITS &&
           capture_epoch == core_epoch && !captured.reset_in_age) begin
-        inbound_expected.push_back('{data: pending_word, session: session, core_epoch: core_epoch
-                                   });
+        inbound_expected.push_back('{data: pending_word, last: 1'b0, session: session,
+                                    core_epoch: core_epoch});
         inbound_sent++;
       end
       pending_armed = 1'b0;
@@ -473,6 +480,7 @@ module tb_tap;
       refused_scans++;
     end
     if (out_valid) begin
+      reads_scored = reads_seen;
       if (outbound_expected.size() == 0) begin
         check(0, $sformatf("response %h with nothing sent", out_word));
       end else begin
@@ -490,6 +498,7 @@ module tb_tap;
   bit framer_stall = 1'b0;
   bit egress_enable = 1'b0;
   word_t egress_queue[$];
+  bit egress_last_queue[$];
   int egress_next = 1;
 
   always @(posedge clk) begin
@@ -519,19 +528,70 @@ module tb_tap;
   always @(posedge clk) begin
     if (rst) begin
       from_egress.valid <= 1'b0;
+      from_egress_last <= 1'b0;
       egress_queue.delete();
+      egress_last_queue.delete();
     end else begin
       if (from_egress.valid && from_egress.ready) begin
-        outbound_expected.push_back('{data: from_egress.data, session: session,
-                                    core_epoch: core_epoch});
+        outbound_expected.push_back('{data: from_egress.data, last: from_egress_last,
+                                    session: session, core_epoch: core_epoch});
         void'(egress_queue.pop_front());
+        void'(egress_last_queue.pop_front());
       end
       if (egress_enable && egress_queue.size() < 4 && $urandom_range(5, 0) == 0) begin
         egress_queue.push_back({8'hE0 ^ 8'(core_epoch), 24'(egress_next)});
+        egress_last_queue.push_back($urandom_range(3, 0) == 0);
         egress_next++;
       end
       from_egress.valid <= (egress_queue.size() != 0) && ($urandom_range(2, 0) != 0);
       from_egress.data  <= (egress_queue.size() != 0) ? egress_queue[0] : '0;
+      from_egress_last  <= (egress_last_queue.size() != 0) ? egress_last_queue[0] : 1'b0;
+    end
+  end
+
+  // OUTBOUND COUNTS
+  // The core learns of a fetch a few clocks after its Update-DR, so the counts are compared with
+  // the scoreboard only when every fetch has been scored and the last one is 12 clocks old. Checks
+  // run at the falling edge, after both the bridge and the scoreboard have taken the rising edge.
+  localparam real COUNT_SETTLE = 12 * 2 * CLK_HALF;
+  int reads_seen = 0;
+  int reads_scored = 0;
+  realtime last_read = -1.0e30;
+  int count_checks = 0;
+  int reset_count_checks = 0;
+
+  always @(posedge tck) begin
+    if (packet_read && !tap_in_reset) begin
+      reads_seen++;
+      last_read = $realtime;
+    end
+  end
+
+  function automatic int expected_answers();
+    int answers = 0;
+    foreach (outbound_expected[i]) begin
+      answers += int'(outbound_expected[i].last);
+    end
+    return answers;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst && reads_seen == reads_scored && $realtime - last_read > COUNT_SETTLE) begin
+      if (bridge.outbound_write_active && !tap_reset) begin
+        count_checks++;
+        check(int'(outbound_words) == outbound_expected.size(), $sformatf(
+              "outbound FIFO counted %0d words, holds %0d", outbound_words,
+              outbound_expected.size()));
+        check(int'(outbound_answers) == expected_answers(), $sformatf(
+              "outbound FIFO counted %0d responses, holds %0d", outbound_answers,
+              expected_answers()));
+      end
+      if (tap_reset) begin
+        reset_count_checks++;
+        check(int'(outbound_answers) == expected_answers(), $sformatf(
+              "TAP reset with %0d responses counted, %0d held", outbound_answers,
+              expected_answers()));
+      end
     end
   end
 
@@ -545,6 +605,7 @@ module tb_tap;
       end
       outbound_expected.delete();
       egress_queue.delete();
+      egress_last_queue.delete();
     end
   end
 
@@ -740,8 +801,11 @@ module tb_tap;
     check(inbound_received > 100, $sformatf("only %0d inbound words", inbound_received));
     check(outbound_received > 50, $sformatf("only %0d outbound words", outbound_received));
     check(refused_scans > 0, "no scan ever found the inbound FIFO full");
+    check(count_checks > 1000, $sformatf("outbound counts checked only %0d times", count_checks));
     if (event_kind == 1 || event_kind == 2) begin
       check(tap_reset_pulses > 1, "no TAP reset pulse seen");
+      check(reset_count_checks > 1, $sformatf(
+            "responses counted at only %0d TAP resets", reset_count_checks));
     end
     $display("inbound %0d of %0d sent, outbound %0d, refused scans %0d, TAP resets %0d",
              inbound_received, inbound_sent, outbound_received, refused_scans, tap_reset_pulses);
@@ -1016,6 +1080,7 @@ module tb_tap;
     to_framer.ready = 1'b0;
     from_egress.valid = 1'b0;
     from_egress.data = '0;
+    from_egress_last = 1'b0;
     $display("test %s seed %0d, TCK half period %0.1f ns", test_name, seed, tck_half);
     repeat (10) @(posedge clk);
     rst = 1'b0;
