@@ -26,6 +26,15 @@ snapshot, which crosses by a request and acknowledge handshake so that Capture-D
 reset flushes the TCK sides through a handshake, and the TCK side reports ``in_ready`` low until both
 sides are empty and boot is done.
 
+The write side of ``tmb_async_fifo`` also gives its count of words, from its write pointer and its copy
+of the read pointer, and zero while it clears. A word that the host fetches from the outbound FIFO
+leaves that count three or four clocks after its Update-DR, because the read pointer crosses back
+through the synchronizer and one more register. The bridge also keeps the last-word flag of each word it hands
+to the outbound FIFO, in eight flops on the clk side. It retires one flag per clock while it has handed
+over more words than the FIFO's count shows, and counts the last words it holds unretired. The TCK
+side takes at most one word per DR scan, so the retiring never lags by more than the word just
+fetched.
+
 A reset or a flush of either side of ``tmb_async_fifo`` empties the whole FIFO. The side that clears
 resets its own state, pointer, gray pointer and synchronizer, raises its down flag, and then raises and
 drops its request twice, each time waiting for the peer's acknowledge to follow. The peer zeroes its
@@ -114,6 +123,26 @@ of n words occupies the writer for n + 3 clocks when its source does not stall, 
 returned in the clock in which its CRC word is written. A stale response is dropped the same way:
 the writer registers its source when the arbiter picks it and takes its words from the next clock on,
 so a source's ready depends on the registered source alone.
+
+The TAP buffer keeps a last-word flag beside each word, and the flag travels with the word through the
+output register to the bridge. The words waiting for the TAP (STATUS bits 23:16) are the sum of the
+TAP buffer's count, the output register and the bridge's count of the outbound FIFO, registered once,
+so a fetched word leaves the status word four or five clocks after its Update-DR.
+
+A TAP reset flushes the TAP buffer, the output register and the clk side of the outbound FIFO. Every
+response with a word among them is counted once in the TAP port's ``stale_drops``, and so is the
+response being written, whether it is framed by a framer or comes from the ring or root. We count:
+
+- the responses the writer has started and whose last word has not yet gone to the bridge,
+- the last words that the bridge still holds unretired.
+
+Their sum at the flush is added two clocks later. A response cut off while it is being written has its
+remaining words consumed with no second count. A response still on the ring is counted when the
+arbiter picks it stale, as before. A response whose last word the host has fetched is not counted, but
+the core learns of a fetch only through the read pointer, so a ``trst_n`` that falls within about two
+clocks of the Update-DR that fetched a response's last word can still count that response. A TAP reset
+through Test-Logic-Reset comes at least five TCK cycles after any Update-DR. The parallel port is never
+flushed, so its ``stale_drops`` counts stale picks alone.
 
 Node
 ----
