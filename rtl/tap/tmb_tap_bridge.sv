@@ -226,9 +226,8 @@ module tmb_tap_bridge
     status_snapshot[STATUS_READY_BIT] = packet_ready;
   end
 
-  // The clk side reads only the FIFOs' data flags and the outbound counts, the TCK side decides
-  // readiness. The core's own
-  // bits 0 and 2 are replaced above.
+  // The clk side reads only the FIFOs' data flags and the outbound count, the TCK side decides
+  // readiness. The core's own bits 0 and 2 are replaced above.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_flags;
   assign unused_flags = ^{inbound_read_active, inbound_write_count, status_write_ready,
