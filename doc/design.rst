@@ -29,10 +29,10 @@ sides are empty and boot is done.
 The write side of ``tmb_async_fifo`` also gives its count of words, from its write pointer and its copy
 of the read pointer, and zero while it clears. A word that the host fetches from the outbound FIFO
 leaves that count three or four clocks after its Update-DR, because the read pointer crosses back
-through the synchronizer and one more register. The bridge also keeps the last-word flag of each word it hands
-to the outbound FIFO, in eight flops on the clk side. It retires one flag per clock while it has handed
-over more words than the FIFO's count shows, and counts the last words it holds unretired. The TCK
-side takes at most one word per DR scan, so the retiring never lags by more than the word just
+through the synchronizer and one more register. The bridge keeps the last-word flag of each word it
+hands to the outbound FIFO in eight flops on the clk side. It retires one flag per clock while it has
+handed over more words than the FIFO's count shows, and counts the last words it holds unretired. The
+TCK side takes at most one word per DR scan, so the retiring never lags by more than the word just
 fetched.
 
 A reset or a flush of either side of ``tmb_async_fifo`` empties the whole FIFO. The side that clears
@@ -136,13 +136,14 @@ response being written, whether it is framed by a framer or comes from the ring 
 - the responses the writer has started and whose last word has not yet gone to the bridge,
 - the last words that the bridge still holds unretired.
 
-Their sum at the flush is added two clocks later. A response cut off while it is being written has its
-remaining words consumed with no second count. A response still on the ring is counted when the
-arbiter picks it stale, as before. A response whose last word the host has fetched is not counted, but
-the core learns of a fetch only through the read pointer, so a ``trst_n`` that falls within about two
-clocks of the Update-DR that fetched a response's last word can still count that response. A TAP reset
-through Test-Logic-Reset comes at least five TCK cycles after any Update-DR. The parallel port is never
-flushed, so its ``stale_drops`` counts stale picks alone.
+Their sum at the flush is added to ``stale_drops`` two clocks later. A response cut off while it is being
+written has its remaining words consumed with no second count. A response still on the ring carries
+the old epoch and is counted when the arbiter picks it stale. A response whose last word the host has
+fetched is not counted. The core learns of a fetch only through the read pointer, though, so a
+``trst_n`` that falls within about two clocks of the Update-DR that fetched a response's last word can
+still count that response. A TAP reset through Test-Logic-Reset comes two TCK cycles or more after any
+Update-DR and is exact. The parallel port is never flushed, so its ``stale_drops`` counts stale
+picks alone.
 
 Node
 ----
