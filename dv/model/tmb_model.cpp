@@ -216,7 +216,10 @@ std::vector<Packet> Model::idle(int port, uint64_t gap) {
   return responses;
 }
 
-void Model::tap_reset() { framers[1].reset(true); }
+void Model::tap_reset(uint32_t answers_dropped) {
+  framers[1].reset(true);
+  stale_drops[1] = std::min<uint32_t>(stale_drops[1] + answers_dropped, 0xFFFFu);
+}
 
 void Model::scan_data(const Packet& packet) {
   const int vectors = static_cast<int>(packet.payload.size()) / build.vector_words;

@@ -368,7 +368,9 @@ class Model {
   std::vector<Packet> receive(int port, const std::vector<uint32_t>& words, uint64_t gap = 1);
   std::vector<Packet> receive_packet(int port, const Packet& packet) { return receive(port, packet.frame()); }
   std::vector<Packet> idle(int port, uint64_t gap);
-  void tap_reset();
+  // The caller gives the TAP answers queued or in flight at the reset, whole or in part, which the
+  // egress drops and counts once each in stale_drops
+  void tap_reset(uint32_t answers_dropped = 0);
   // Executes a request that passed the ingress
   Packet execute(const Packet& request);
   // Shifts a scan data packet whose verdict was pass into the chains of its nodes

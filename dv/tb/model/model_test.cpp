@@ -853,6 +853,42 @@ static void budget_cases() {
   check(model.budget == 40 && model.nodes[3]->budget_copy == 40 && !model.budget_undecided, "outcome applied");
 }
 
+static void stale_drop_cases() {
+  BuildConfig build = BuildConfig::small();
+  Model model(build);
+  uint32_t parallel_seq = 0;
+  auto read_counters = [&]() {
+    const Packet request = Packet::request(tmb_route_unicast(TMB_DEST_ROOT, 0), TMB_OP_READ_COUNTERS, parallel_seq++, {});
+    const std::vector<Packet> responses = model.receive_packet(0, request);
+    return responses.size() == 1 && responses[0].payload.size() == 20 ? responses[0].payload : std::vector<uint32_t>{};
+  };
+  auto tap_answer = [&](uint32_t opcode, uint32_t seq, std::vector<uint32_t> payload) {
+    return model.receive_packet(1, Packet::request(tmb_route_unicast(0, 0), opcode, seq, std::move(payload))).size();
+  };
+
+  // One answer queued for the TAP at the reset
+  check(tap_answer(TMB_OP_READ_STATUS, 0, {}) == 1, "TAP READ_STATUS answered");
+  model.tap_reset(1);
+  std::vector<uint32_t> counters = read_counters();
+  check(counters.size() == 20 && counters[18] == 0 && counters[19] == 1, "queued TAP answer counted once at the reset");
+
+  // The TAP framer starts again from sequence 0, and a reset with nothing queued counts nothing
+  check(tap_answer(TMB_OP_NOP, 0, {}) == 1 && model.framers[1].counters.seq_errors == 0, "sequence 0 after the reset");
+  model.tap_reset();
+  counters = read_counters();
+  check(counters.size() == 20 && counters[19] == 1, "reset with nothing queued counts nothing");
+
+  // Two answers, one of them partly fetched, then saturation at 16 bits
+  tap_answer(TMB_OP_READ_STATUS, 0, {});
+  tap_answer(TMB_OP_ECHO, 1, {1, 2, 3});
+  model.tap_reset(2);
+  counters = read_counters();
+  check(counters.size() == 20 && counters[19] == 3, "two dropped answers count two");
+  model.tap_reset(0x20000u);
+  counters = read_counters();
+  check(counters.size() == 20 && counters[19] == 0xFFFFu && counters[18] == 0, "stale_drops saturates");
+}
+
 int main() {
   ecc_code_cases();
   ecc_state_cases();
@@ -866,6 +902,7 @@ int main() {
   march_cases();
   stop_cases();
   framer_cases();
+  stale_drop_cases();
   scan_cases();
   budget_cases();
   std::printf("%d passed, %d failed\n", passed, failed);
