@@ -239,31 +239,32 @@ void ModelBridge::core_reset_release() {
 
 bool ModelBridge::wait_boot(uint64_t max_cycles) { return harness.wait_boot(max_cycles); }
 
-void ModelBridge::tap_reset_pin(uint64_t low_ps, const std::function<void()>& at_release) {
+void ModelBridge::tap_reset_pin(uint64_t low_ps, const std::function<void()>& at_release,
+                                bool answers_queued) {
   poll();
   harness.tap().reset_pin(low_ps, [&] {
-    model_->tap_reset();
+    model_->tap_reset(answers_queued ? static_cast<uint32_t>(outstanding_[kTapPort].size()) : 0u);
     note_counters(kTapPort, harness.cycle());
-    forget_outstanding(kTapPort);
+    forget_outstanding(kTapPort, answers_queued);
     seq_[kTapPort] = 0;
     if (at_release) at_release();
   });
 }
 
-void ModelBridge::tap_reset_tms(const std::function<void()>& at_release) {
+void ModelBridge::tap_reset_tms(const std::function<void()>& at_release, bool answers_queued) {
   poll();
   harness.tap().reset_tms([&] {
-    model_->tap_reset();
+    model_->tap_reset(answers_queued ? static_cast<uint32_t>(outstanding_[kTapPort].size()) : 0u);
     note_counters(kTapPort, harness.cycle());
-    forget_outstanding(kTapPort);
+    forget_outstanding(kTapPort, answers_queued);
     seq_[kTapPort] = 0;
     if (at_release) at_release();
   });
 }
 
-void ModelBridge::forget_outstanding(int port) {
+void ModelBridge::forget_outstanding(int port, bool counted) {
   std::deque<Outstanding>& list = outstanding_[port];
-  stale_allowance_[port] += list.size();
+  if (!counted) stale_allowance_[port] += list.size();
   for (const Outstanding& item : list) {
     answer_tracked(item, std::nullopt);
     close_repair_windows(item);
@@ -385,6 +386,7 @@ void ModelBridge::accept_events(int port, std::vector<IngressEvent>& events) {
       execute(item);
       item.snapshots.clear();
     }
+    predicted_words_[port] += item.prediction.frame().size();
     outstanding_[port].push_back(std::move(item));
   }
 }

@@ -162,9 +162,12 @@ class ModelBridge {
   void power_up(bool wait_for_boot = true);
   void core_reset_assert();    // rst_n low; expectations and the model are dropped
   void core_reset_release();   // rst_n high; a fresh model, both ports restart at sequence 0
-  // at_release runs as soon as the reset ends, for an access in its first cycle
-  void tap_reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr);
-  void tap_reset_tms(const std::function<void()>& at_release = nullptr);
+  // at_release runs as soon as the reset ends, for an access in its first cycle. With answers_queued
+  // the caller knows that every outstanding TAP answer has reached the egress, so the model counts each
+  // in stale_drops. Otherwise timing decides whether they are counted by the next READ_COUNTERS.
+  void tap_reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr,
+                     bool answers_queued = false);
+  void tap_reset_tms(const std::function<void()>& at_release = nullptr, bool answers_queued = false);
   bool wait_boot(uint64_t max_cycles = 200000);
 
   // SENDING
@@ -206,8 +209,10 @@ class ModelBridge {
   size_t outstanding(int port) const { return outstanding_[port].size(); }
   // Every matched response of a port as (opcode, seq), in the order it arrived
   const std::vector<std::pair<uint32_t, uint8_t>>& arrivals(int port) const { return arrivals_[port]; }
-  // Responses the design drops by rule (a port reset advances its epoch)
-  void forget_outstanding(int port);
+  // Responses the design drops by rule (a port reset advances its epoch); counted ones are in the model
+  void forget_outstanding(int port, bool counted = false);
+  // Words of the model's answers to every request accepted on a port so far, framer errors included
+  uint64_t predicted_words(int port) const { return predicted_words_[port]; }
   // Processes responses that arrived; also called after every rising edge
   void poll();
   // Cycle at which the last word of the latest packet sent on the parallel port entered it
@@ -335,6 +340,7 @@ class ModelBridge {
   uint8_t seq_[2] = {0, 0};
   uint64_t last_word_[2] = {0, 0};   // cycle of the previous word, for the idle gap
   uint64_t stale_allowance_[2] = {0, 0};
+  uint64_t predicted_words_[2] = {0, 0};
   uint64_t last_word_cycle_ = 0;
   uint64_t last_word_target_ = 0;
   bool polling_ = false;

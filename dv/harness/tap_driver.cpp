@@ -188,6 +188,7 @@ TapDriver::PacketScan TapDriver::packet_scan(bool in_valid, uint32_t word, bool 
   scan.in_ready = captured & 1;
   scan.out_valid = (captured >> 1) & 1;
   scan.word = static_cast<uint32_t>(captured >> 2);
+  if (scan.out_valid) ++fetched_;
   if (scan.out_valid && collect) assembler_.push(scan.word, harness_.cycle());
   return scan;
 }

@@ -81,6 +81,7 @@ class TapDriver {
   uint32_t instruction() const { return instruction_; }
   uint64_t tck_cycles() const { return tck_cycles_; }
   uint64_t refused_words() const { return refused_; }
+  uint64_t words_fetched() const { return fetched_; }  // scans that captured out_valid
   bool check_tdo_enable = true;
 
  private:
@@ -93,6 +94,7 @@ class TapDriver {
   uint32_t instruction_ = kIrIdcode;
   uint64_t tck_cycles_ = 0;
   uint64_t refused_ = 0;
+  uint64_t fetched_ = 0;
   uint8_t seq_ = 0;
   wire::PacketAssembler assembler_;
 };
