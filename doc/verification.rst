@@ -23,17 +23,21 @@ Some results depend on pipeline timing and are not predicted exactly:
 
 - the stop point of a stop decided at compare (stop on fail, data breakpoint) or by a STOP command,
 - the number of records in a fail FIFO while its array runs,
-- the run cycle counters.
+- the run cycle counters,
+- the TAP port's ``stale_drops`` after a TAP reset that meets answers not yet at the egress.
 
 For these the tests check properties instead. A READ_FAIL response must return the next records of the
 model's stream in order. A stop point must lie after the operation that caused it. The concatenated fail
 stream of a run with stops must equal the model's uninterrupted stream. Run cycles are checked against
-the cycle budget.
+the cycle budget. The model counts a TAP answer dropped at a TAP reset once the test states that every
+outstanding answer had reached the egress. Otherwise ``stale_drops`` may exceed the model's count by
+the answers outstanding at the reset.
 
 The model also holds the power scheduler's lower bound (the three terms of the specification), a
 packing that computes array ranks for a budget, and an event-driven schedule of the two-clock grant
 rule. ``make test-model`` checks the model itself on hand-worked cases: CRC, the wave term of the bound,
-March C- on a good and a faulty array, and the framer's rules.
+March C- on a good and a faulty array, the framer's rules and the count of TAP answers dropped at a
+TAP reset.
 
 Harness
 -------
@@ -437,6 +441,18 @@ reset or the clock after, and seeds 2 to 6 each do.
      - small build, a core reset with a TAP answer waiting in the crossing and TCK stopped until well
        after boot. The parallel port answers meanwhile, no word of the old answer comes through PACKET
        when TCK runs again, and the TAP answers from sequence 0
+   * - ``tap_words_waiting``
+     - small build, TAP answers of 5 to 36 words, and two and five answers sent together, left
+       waiting with TCK stopped, then STATUS after 40 TCK in Run-Test/Idle. Bits 23:16 must equal the
+       words of the model's answers less the words fetched, also after 5, 17 and 24 words of a
+       READ_STATUS answer are fetched, and zero once every answer is fetched. The egress buffer
+       (128 words) and the outbound FIFO (8 words) cannot hold 255 words, so the saturation is not
+       reached
+   * - ``tap_reset_stale_drops``
+     - small build, TAP resets by TMS and by trst_n with one or two answers queued whole, with 10 or 20
+       words of a READ_STATUS answer fetched, and with the answer fetched whole. The TAP port's
+       ``stale_drops`` must rise by exactly one for each answer of which a word was dropped. After
+       each reset a NOP with sequence 0 is answered and no word of an old answer comes out (L4)
    * - ``idle_change_under_way``
      - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
        limit gives the packet up at the same gap from its last word as a limit set beforehand, and a
