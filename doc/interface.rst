@@ -615,6 +615,11 @@ Each port has a 2-bit epoch, advanced by each reset of that port alone (the TAP 
 tagged with their port's epoch when they are injected into the ring or root controller, and responses
 whose epoch is no longer current are dropped at the egress and counted in ``stale_drops``.
 
+The TAP reset also drops every response queued for the TAP, in the egress buffer or in the outbound
+FIFO, and counts each response of which a word is dropped once in the TAP port's ``stale_drops``, a
+response partly fetched through PACKET included. A response whose last word was fetched by an Update-DR
+less than 10 ns before ``trst_n`` falls may still be counted.
+
 Injection, fences and multicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1785,7 +1790,7 @@ responses by shifting words with in_valid 0.
      - TAP port errors: the sum of the TAP port's ``crc_errors``, ``header_errors``, ``seq_errors``,
        ``duplicates``, ``addr_errors`` and ``timeouts``, saturating at 255
    * - 23:16
-     - response words waiting for the TAP (saturating at 255)
+     - response words waiting for the TAP, those in the outbound FIFO included (saturating at 255)
    * - 31:24
      - zero
 
