@@ -46,12 +46,11 @@ Sign-off not complete
 - The team simulator's run of the large build's CI list with every bound checker was made before the
   ECC addition and has not been repeated. ``make sim-checkers-ci`` covers the small build.
 - Gate-level simulation covers the small build only. The netlist that ``make pnr`` synthesized and
-  laid out passes ``smoke``, ``diag_full_rate`` and ``ecc_gate_traffic`` in the harness. The netlist
-  of ``make synth-small`` leaves reset from X with every control output known, ``irq_ecc`` included,
-  and boot done (``make gate-small-reset``, see tools/README.rst). The reset check has not been run on
-  the laid-out netlist since ``irq_ecc`` was added to its control outputs. The large build's netlist
-  has not been simulated. At gate level the harness cannot find the RAMs by their hierarchy, so
-  fault-injection tests do not run there, and the bound checkers are absent.
+  laid out passes ``smoke``, ``diag_full_rate`` and ``ecc_gate_traffic`` in the harness, and leaves
+  reset from X with every control output known, ``irq_ecc`` included, and boot done
+  (``make gate-small``, see tools/README.rst). The large build's netlist has not been simulated. At
+  gate level the harness cannot find the RAMs by their hierarchy, so fault-injection tests do not run
+  there, and the bound checkers are absent.
 - The SRAM macros have Liberty views at one typical corner only, so paths through them are not timed
   at the slow corner. The large build is timed at the slow corner by synthesis alone. Its hold and
   its fast corner have not been checked, because only the small build is laid out.
@@ -279,6 +278,17 @@ Weaknesses found by reading or by probes
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
   A capture can miss a core reset that began up to 12 TCK edges before it, and the word shifted in
   that scan is then lost, as the specification states.
+- A TAP reset that cuts off an error response of the TAP framer while the egress writes it puts the
+  writer into its drop state, which waits for that source's last word. Whether the framer's next
+  response can then be taken for the rest of the dropped one has not been checked.
+- The specification counts run cycles from grant to done. It does not say whether the clocks spent
+  STOPPED count, which the sequencer does, or what a WAITING array reads.
+- The fuse words' decode differs between the RTL and the model for three or more bad bits in one word
+  (the RTL takes copy B for an odd parity with a syndrome above 38, the model counts a correction).
+  The specification does not define that case and no test makes it.
+- The harness's power comparison allows a pending release only for arrays in DONE, not for arrays that
+  a CLEAR_STATUS has just returned to IDLE. Whether the root-command fence rules that case out has
+  not been checked.
 - The sequencer relies on the node controller to refuse a STOP once the last operation has issued. A
   STOP reaching the sequencer at that point would be reported at DONE as a stop by command.
 - The ring protocol model took 250 s (4,477,587 states) against its 300 s limit in the latest run,
