@@ -11,7 +11,7 @@ coverage_off -file "*rtl/ra/tmb_ra_search.sv" -lines 378
 // The array state is reset to ARRAY_IDLE and only named states are ever assigned, so encodings 6
 // and 7 never occur and the default arm cannot be reached.
 // line: default: state <= ARRAY_IDLE;
-coverage_off -file "*rtl/array/tmb_march_seq.sv" -lines 404
+coverage_off -file "*rtl/array/tmb_march_seq.sv" -lines 432
 
 // The root controller enters ROOT_REPAIR_ISSUE only for the six repair opcodes that it matches
 // (CHAIN_LOAD, CHAIN_CAPTURE, FUSE_PROGRAM, FUSE_VERIFY, FUSE_BOOT, FUSE_READ), and each has its
