@@ -97,9 +97,8 @@ The variable ``FLOW_HOME`` must name the flow folder of OpenROAD-flow-scripts, w
 platform. Results go to ``build/synth/<build>/`` and the target prints, for every unit, the number of
 setup endpoints, how many fail, the worst slack and the logic depth, start and end of the worst path,
 followed by the cell count of the build. ``make synth`` fails when either build misses setup. The large
-build takes about 350 s of processor time in synthesis and 4.3 GB of memory at its peak, and the small
-one about 110 s and 1.5 GB (see Results), so we synthesize the large build whole and need no runs per
-unit.
+build fits in the time and memory of one synthesis run (see Results), so we synthesize it whole and
+need no runs per unit.
 
 An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``tmb_top`` and
 ``tmb_node`` themselves are counted as glue. Two slack figures come out of a run:
@@ -110,8 +109,8 @@ An endpoint belongs to the unit in whose instance path it lies. Endpoints of ``t
 - The synthesis tool also estimates the layout (wire lengths, the clock tree and the buffers that layout
   adds) and synthesizes against that. It gives one slack for the whole build.
 
-We sign off the RTL on the unit table, because the estimate leaves little margin (15.1 ps in both
-builds in the run under Results) and cannot show which unit is short.
+We sign off the RTL on the unit table, because the estimate leaves little margin (see Results) and
+cannot show which unit is short.
 
 RAM macros
 ----------
@@ -161,10 +160,13 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The figures below come from one run of ``make synth-small`` followed by one of ``make synth-large``,
-both with ``SYNTH_THREADS=2``, in a clean clone of the current RTL with the ECC arrays and the macro
-mapping in the RAM wrappers. Slacks are in ps, from the unit table. The redundancy analysis and the
-syndrome log have no instance name of their own in the table, so their endpoints are counted as glue.
+The large build's figures come from one run of ``make synth-large`` with ``SYNTH_THREADS=4`` on the
+current RTL, on a machine where other runs kept about three to five more cores busy. The small build's
+figures come from the synthesis step of ``make pnr`` on 3 threads (see Layout). A separate run of
+``make synth-small`` with ``SYNTH_THREADS=3`` wrote an identical netlist and unit table, and its
+processor time and peak memory are the ones given below. Slacks are in ps, from the unit table. The
+redundancy analysis and the syndrome log have no instance name of their own in the table, so their
+endpoints are counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -175,79 +177,79 @@ syndrome log have no instance name of their own in the table, so their endpoints
      - small slack
      - small failing / endpoints
    * - framer
-     - 85.1
+     - 123.7
      - 0 / 5,707
-     - 234.4
+     - 106.5
      - 0 / 5,707
    * - inject
-     - 492.0
+     - 645.7
      - 0 / 266
-     - 447.5
+     - 638.3
      - 0 / 266
    * - merge
-     - 670.9
+     - 727.6
      - 0 / 1,538
-     - 666.5
+     - 533.4
      - 0 / 1,536
    * - egress
-     - 229.9
-     - 0 / 8,578
-     - 318.8
-     - 0 / 8,578
+     - 192.9
+     - 0 / 8,724
+     - 363.1
+     - 0 / 8,724
    * - root_ctrl
-     - 692.2
+     - 890.2
      - 0 / 816
-     - 724.5
+     - 624.9
      - 0 / 706
    * - power_sched
-     - 472.3
+     - 478.7
      - 0 / 2,782
-     - 928.1
+     - 917.0
      - 0 / 360
    * - repair_ctrl
-     - 139.3
+     - 218.2
      - 0 / 4,294
-     - 193.2
+     - 217.7
      - 0 / 2,154
    * - tap
-     - 2,061.2
+     - 2,064.1
      - 0 / 171
-     - 2,079.8
+     - 2,024.6
      - 0 / 171
    * - tap_bridge
-     - 862.2
-     - 0 / 762
-     - 940.6
-     - 0 / 762
+     - 591.1
+     - 0 / 784
+     - 980.4
+     - 0 / 784
    * - ring_router
-     - 241.7
+     - 339.8
      - 0 / 31,083
-     - 413.7
+     - 170.8
      - 0 / 7,623
    * - node_ctrl
-     - 495.3
+     - 433.4
      - 0 / 55,584
-     - 682.3
+     - 647.4
      - 0 / 13,732
    * - fail_capture
-     - 185.3
+     - 362.1
      - 0 / 73,792
-     - 632.8
+     - 666.5
      - 0 / 11,812
    * - march_seq
-     - 306.8
-     - 0 / 14,240
-     - 604.0
-     - 0 / 3,528
+     - 278.3
+     - 0 / 14,304
+     - 677.3
+     - 0 / 3,544
    * - mem_wrap
-     - 220.6
+     - 92.6
      - 0 / 98,512
-     - 406.5
+     - 352.4
      - 0 / 38,488
    * - glue
-     - 201.2
+     - 123.7
      - 0 / 75,696
-     - 284.1
+     - 256.9
      - 0 / 29,148
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
@@ -259,74 +261,78 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 1,535,854
-     - 517,505
+     - 1,541,111
+     - 517,335
    * - registers
-     - 340,871
-     - 123,621
+     - 341,103
+     - 123,805
    * - macros
      - 208
      - 8
    * - area (um²)
-     - 666,901
-     - 100,489
+     - 667,434
+     - 100,521
    * - worst slack, unit table (ps)
-     - 85.1
-     - 193.2
+     - 92.6
+     - 106.5
    * - total negative slack, unit table (ps)
      - 0.0
      - 0.0
    * - worst slack, layout estimate (ps)
-     - 15.1
-     - 15.1
+     - 31.3
+     - 47.5
    * - wall time of the make target
-     - 6 min 19 s
-     - 1 min 43 s
+     - 4 min 02 s
+     - not recorded
    * - processor time of synthesis (s)
-     - 344
-     - 113
+     - 349
+     - 107
    * - processor time of the make target (s)
-     - 508
-     - 158
+     - 515
+     - not recorded
    * - peak memory of synthesis (GB)
-     - 4.3
-     - 1.5
+     - 5.1
+     - 1.7
 
 Both builds meet the clock of 2,353 ps in the unit table, with no failing endpoint. The worst path of
-the large build is the TAP framer's CRC (85.1 ps), from the staged word to ``tap_framer.crc[6]``, and
-that of the small build is in the repair controller (193.2 ps), between two bits of its word index.
-Synthesis's layout estimate meets the clock with 15.1 ps in both builds. Every endpoint of the
-injection, the registered port holds among them, keeps at least 492.0 ps in the large build and
-447.5 ps in the small one. The processor time and peak memory of synthesis are the figures the
-tool reports once the netlist is written, and the make target spends the rest of its time on the
-unit table and its path reports. The load of the machine during the two runs was not recorded.
+the large build is the ECC decode in the memory wrapper of node 4, from ``spare_select`` to a status
+bit of the decode register, and that of the small build is the parallel framer's CRC, from the staged
+word to ``parallel_framer.crc[20]``. The latest path of synthesis's layout estimate is the ECC decode
+in both builds, in node 13 of the large build and node 3 of the small one. The registered port holds
+are endpoints of the injection and keep at least the slack of its row.
 
-The 200 worst endpoints of the large build reach 240.1 ps. They are 154 bits of the repair
-controller's signature, all from the fuse port's read code (139.3 ps and up), 28 CRC bits of the two
-framers (85.1 ps and up), 8 bits of the syndrome log's counters (233.8 ps and up), 6 bits of a redundancy
-intake's summary (201.2 ps and up), 2 bits of a fail slot's free count (185.3 ps and up), one bit of
-an ECC decode register (220.6 ps) and one CRC bit of the egress (229.9 ps). The 200 worst endpoints of
-the small build reach 273.7 ps. They are 191 bits of the TAP framer's packet store, all from its idle
-count (234.4 ps and up), 7 bits of the repair controller's word index and failure code (193.2 ps and
-up), and one CRC bit of each framer (254.1 ps and 259.4 ps).
+The processor time and peak memory of synthesis are the figures the tool reports once the netlist is
+written, and the make target spends the rest of its time on the unit table and its path reports. For
+the large build's make target, ``time`` reported 508 s of user and 7 s of system time and a peak
+resident memory of 5.26 GB. The wall and processor time of the small build's make target were not
+recorded. In ``make pnr``, synthesis of the small build with its stages and the RTL reference for
+equivalence checking took 178 s of processor time and 3.1 GB at its peak.
+
+The 200 worst endpoints of the large build reach 213.0 ps. They are 162 bits of the TAP framer's
+packet store, all from the bridge's synchronizer of the TAP reset (173.7 ps and up), 20 bits of a
+redundancy intake's summary (198.9 ps and up) and 2 bits of a redundancy search walker (196.4 ps and
+up). The rest are 7 CRC bits of the parallel framer, 4 bits of an ECC decode register, 3 bits of a
+syndrome log's event number and 2 CRC bits of the egress, each group led by the worst endpoint of its
+row in the table. The 200 worst endpoints of the small build reach 340.0 ps. They are 132 bits of the
+repair controller's signature, all from the fuse port's read code (258.9 ps and up), and 21 CRC bits
+of the TAP framer (126.2 ps and up). The rest are 23 CRC bits of the parallel framer, 12 bits of the
+ring routers' command buffers, all from their forward index, 6 bits of the repair controller's word
+index and 6 counts of the syndrome log, from the node controller's payload register, each group led by
+the worst endpoint of its row in the table.
 
 The ECC arrays (slot 2 of every node) add the longest new paths of the memory wrapper:
 
 - The functional read decode. The worst endpoint of the memory wrapper in both builds is a status bit
   of the ECC decode register, reached from the spare-row select (``spare_select``) through the read
-  steering and the decoder. It keeps 220.6 ps over 25 cells in node 12 of the large build and 406.5 ps
-  over 22 cells in node 2 of the small build. The 20 worst endpoints of the wrapper are all decode
-  register bits, the 20th with 397.2 ps in the large build and 536.2 ps in the small one.
-- The write into an ECC array. The latest path of the large build's layout estimate runs from the
-  valid bit of the wrapper's request register through the write data select, the encoder and the
-  column selects to bit 27 of the write data of a main RAM macro of node 11, with 15.1 ps. The unit
-  table also times the macro inputs, but none of them is among the wrapper's 20 worst endpoints there.
-- The syndrome log. Its worst endpoint is the count of entries returned by a READ_ECC (233.8 ps) in
-  the large build. In the small build it is a bit of an array's setting (284.1 ps), from the node
-  controller's payload register, and the worst endpoint of the glue row.
-
-The latest path of the small build's layout estimate is also the ECC decode, from the wrapper's repair
-register to the decode register of node 0, with 15.1 ps.
+  steering and the decoder. The 20 worst endpoints of the wrapper are all decode register bits, the
+  20th with 321.9 ps in the large build and 520.7 ps in the small one.
+- The write into an ECC array, from the functional write data through the write data select, the
+  encoder and the column selects to the write data of a main RAM macro. The unit table times the
+  macro inputs, but none of them is among the wrapper's 20 worst endpoints there. After routing these
+  are the worst setup paths of the small build (see Layout).
+- The syndrome log. Its worst endpoint in the large build is a bit of the running event number of
+  node 8, reached from a march sequencer's operation index over 44 cells. In the small build it is the
+  count of entries returned by a READ_ECC, from the node controller's payload register.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -337,80 +343,80 @@ register to the decode register of node 0, with 15.1 ps.
      - start
      - end
    * - framer
-     - 85.1
-     - 15
-     - ``tap_framer.staged[0]``
-     - ``tap_framer.crc[6]``
-   * - inject
-     - 492.0
-     - 19
-     - ``inject.a_flit[12]``
-     - ``inject.lock_valid``
-   * - merge
-     - 670.9
-     - 15
-     - ``inject.b_flit[34]``
-     - ``merge.entry[7][112]``
-   * - egress
-     - 229.9
-     - 16
-     - ``egress.g_port[1].crc[0]``
-     - ``egress.g_port[1].crc[19]``
-   * - root_ctrl
-     - 692.2
+     - 123.7
      - 14
+     - ``parallel_framer.staged[1]``
+     - ``parallel_framer.crc[20]``
+   * - inject
+     - 645.7
+     - 24
+     - ``inject.b_flit[35]``
+     - ``inject.class_capture``
+   * - merge
+     - 727.6
+     - 13
+     - ``inject.b_flit[35]``
+     - ``merge.entry[3][112]``
+   * - egress
+     - 192.9
+     - 18
+     - ``egress.g_port[1].crc[0]``
+     - ``egress.g_port[1].crc[7]``
+   * - root_ctrl
+     - 890.2
+     - 13
      - ``inject.outstanding[5]``
      - ``root_ctrl.idle_words[42]``
    * - power_sched
-     - 472.3
-     - 13
-     - ``root_ctrl.rank_write``
-     - ``power_sched.g_beats[7].g_pair[11].lower_first``
+     - 478.7
+     - 12
+     - ``root_ctrl.rank_write_index[1]``
+     - ``power_sched.g_beats[7].g_pair[15].lower_first``
    * - repair_ctrl
-     - 139.3
-     - 14
-     - ``repair_ctrl.fuse_port.read_code[21]``
-     - ``repair_ctrl.signature[968]``
+     - 218.2
+     - 29
+     - ``repair_ctrl.word_index[0]``
+     - ``repair_ctrl.state[2]``
    * - tap
-     - 2,061.2
+     - 2,064.1
      - 4
-     - ``tap_bridge.outbound_fifo.storage[5][22]``
-     - ``tap.dr_shift[24]``
+     - ``tap_bridge.outbound_fifo.storage[3][24]``
+     - ``tap.dr_shift[26]``
    * - tap_bridge
-     - 862.2
-     - 13
-     - ``core_reset.chain[1]``
-     - ``tap_bridge.outbound_fifo.storage[6][0]``
+     - 591.1
+     - 17
+     - ``tap_bridge.tap_reset_sync.stage[1]``
+     - ``tap_bridge.outbound_answers[3]``
    * - ring_router
-     - 241.7
-     - 27
-     - ``g_node[15].node.router.cmd_buffer.forward_index[3]``
-     - ``g_node[15].node.router.cmd_buffer.forward_packets[4]``
-   * - node_ctrl
-     - 495.3
-     - 27
-     - ``g_node[0].node.ctrl.request_opcode[0]``
-     - ``g_node[0].node.ctrl.verdict_length[6]``
-   * - fail_capture
-     - 185.3
-     - 14
-     - ``g_node[5].node.g_slice[0].wrapper.compare.cmp.main_fail``
-     - ``g_node[5].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
-   * - march_seq
-     - 306.8
-     - 22
-     - ``g_node[7].node.g_slice[0].sequencer.op_index[0]``
-     - ``g_node[7].node.g_slice[0].sequencer.next_word[5]``
-   * - mem_wrap
-     - 220.6
+     - 339.8
      - 25
-     - ``g_node[12].node.g_slice[2].wrapper.spare_select``
-     - ``g_node[12].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
+     - ``g_node[5].node.router.cmd_buffer.forward_index[1]``
+     - ``g_node[5].node.router.cmd_buffer.forward_lead[5]``
+   * - node_ctrl
+     - 433.4
+     - 11
+     - ``g_node[3].node.ctrl.request_opcode[4]``
+     - ``g_node[3].node.ctrl.elements[256]``
+   * - fail_capture
+     - 362.1
+     - 14
+     - ``g_node[4].node.g_slice[2].wrapper.compare.cmp.valid``
+     - ``g_node[4].node.fail_capture.g_slot[2].slot.feedback.free_slots[3]``
+   * - march_seq
+     - 278.3
+     - 18
+     - ``g_node[12].node.g_slice[1].sequencer.op_index[0]``
+     - ``g_node[12].node.g_slice[1].sequencer.pause_left[3]``
+   * - mem_wrap
+     - 92.6
+     - 25
+     - ``g_node[4].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[4].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
    * - glue
-     - 201.2
-     - 23
-     - ``g_node[5].node.g_ra[2].intake.stage_main[3]``
-     - ``g_node[5].node.g_ra[2].intake.summary[140]``
+     - 123.7
+     - 44
+     - ``g_node[8].node.g_slice[1].sequencer.op_index[0]``
+     - ``g_node[8].node.ecc_log.next_number[14]``
 
 .. list-table:: Worst path per unit, small build
    :header-rows: 1
@@ -421,80 +427,80 @@ register to the decode register of node 0, with 15.1 ps.
      - start
      - end
    * - framer
-     - 234.4
-     - 22
-     - ``tap_framer.idle_count[1]``
-     - ``tap_framer.packet_store.storage[58][0]``
+     - 106.5
+     - 14
+     - ``parallel_framer.staged[4]``
+     - ``parallel_framer.crc[20]``
    * - inject
-     - 447.5
-     - 19
-     - ``inject.b_flit[36]``
-     - ``inject.a_flit[0]``
-   * - merge
-     - 666.5
-     - 17
-     - ``inject.b_flit[36]``
-     - ``merge.entry_complete[5]``
-   * - egress
-     - 318.8
-     - 15
-     - ``egress.g_port[0].crc[0]``
-     - ``egress.g_port[0].crc[21]``
-   * - root_ctrl
-     - 724.5
-     - 13
-     - ``inject.outstanding[5]``
-     - ``root_ctrl.rank_write_data[8]``
-   * - power_sched
-     - 928.1
-     - 12
-     - ``root_ctrl.rank_write_index[1]``
-     - ``power_sched.g_beats[2].g_pair[10].lower_first``
-   * - repair_ctrl
-     - 193.2
+     - 638.3
      - 22
-     - ``repair_ctrl.word_index[2]``
+     - ``inject.b_flit[36]``
+     - ``inject.class_root``
+   * - merge
+     - 533.4
+     - 24
+     - ``egress.g_port[1].source[0]``
+     - ``merge.out_flit[9]``
+   * - egress
+     - 363.1
+     - 13
+     - ``egress.g_port[0].crc[4]``
+     - ``egress.g_port[0].crc[18]``
+   * - root_ctrl
+     - 624.9
+     - 15
+     - ``inject.outstanding[5]``
+     - ``root_ctrl.rank_write_data[7]``
+   * - power_sched
+     - 917.0
+     - 12
+     - ``root_ctrl.rank_write_index[0]``
+     - ``power_sched.g_beats[2].g_pair[7].lower_first``
+   * - repair_ctrl
+     - 217.7
+     - 22
      - ``repair_ctrl.word_index[1]``
+     - ``repair_ctrl.word_index[2]``
    * - tap
-     - 2,079.8
-     - 3
-     - ``tap_bridge.outbound_fifo.storage[0][22]``
+     - 2,024.6
+     - 4
+     - ``tap_bridge.outbound_fifo.storage[3][22]``
      - ``tap.dr_shift[24]``
    * - tap_bridge
-     - 940.6
-     - 12
-     - ``core_reset.chain[1]``
-     - ``tap_bridge.outbound_fifo.storage[1][4]``
+     - 980.4
+     - 8
+     - ``tap_bridge.tap_reset_sync.stage[1]``
+     - ``tap_bridge.outbound_fifo.storage[0][4]``
    * - ring_router
-     - 413.7
-     - 24
+     - 170.8
+     - 27
      - ``g_node[1].node.router.cmd_buffer.forward_index[4]``
-     - ``g_node[1].node.router.cmd_buffer.forward_lead[5]``
+     - ``g_node[1].node.router.cmd_buffer.forward_packets[4]``
    * - node_ctrl
-     - 682.3
-     - 23
-     - ``g_node[1].node.ctrl.response.word_index[1]``
-     - ``g_node[1].node.ctrl.response.stage_word[22]``
-   * - fail_capture
-     - 632.8
-     - 17
-     - ``g_node[2].node.ctrl.verdict_slot[0]``
-     - ``g_node[2].node.fail_capture.g_slot[1].slot.feedback.free_slots[3]``
-   * - march_seq
-     - 604.0
-     - 23
-     - ``g_node[2].node.g_slice[3].sequencer.op_index[0]``
-     - ``g_node[2].node.g_slice[3].sequencer.next_word[5]``
-   * - mem_wrap
-     - 406.5
-     - 22
-     - ``g_node[2].node.g_slice[2].wrapper.spare_select``
-     - ``g_node[2].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
-   * - glue
-     - 284.1
+     - 647.4
      - 24
-     - ``g_node[0].node.ctrl.payload[4]``
-     - ``g_node[0].node.ecc_log.g_slot[2].g_ecc.setting[2]``
+     - ``g_node[3].node.ctrl.request_slots[0]``
+     - ``g_node[3].node.ctrl.run_background[65]``
+   * - fail_capture
+     - 666.5
+     - 27
+     - ``g_node[2].node.g_slice[2].wrapper.compare.cmp.main_fail``
+     - ``g_node[2].node.fail_capture.g_slot[2].slot.fail_rows[14]``
+   * - march_seq
+     - 677.3
+     - 21
+     - ``g_node[0].node.g_slice[1].sequencer.op_index[0]``
+     - ``g_node[0].node.g_slice[1].sequencer.next_word[29]``
+   * - mem_wrap
+     - 352.4
+     - 19
+     - ``g_node[0].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[0].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
+   * - glue
+     - 256.9
+     - 28
+     - ``g_node[2].node.ctrl.payload[0]``
+     - ``g_node[2].node.ecc_log.ctrl.entries_returned[2]``
 
 Twelve paths missed the clock in earlier runs and were fixed in the RTL.
 
@@ -504,9 +510,7 @@ Twelve paths missed the clock in earlier runs and were fixed in the RTL.
   fans out to every row match) with the failing-cell table and the must-repair rows in the clock of
   the summary update (-25.2 ps at 20 endpoints in the large build). The compare now runs in the second
   decode stage, a clock ahead of the update. The record ahead can only fill free entries in that
-  clock, so a free entry is taken to match when the two records have the same row. The glue row,
-  where the intake's endpoints are counted, now has 201.2 ps in the large build, at the intake's
-  summary, and 284.1 ps in the small one.
+  clock, so a free entry is taken to match when the two records have the same row.
 - The power scheduler picked through a tree of rank comparisons behind the fit check (-20.8 ps) and now
   compares every pair of ranks a clock ahead.
 - The merge table added a part's count as one 32-bit ripple chain behind the part index (-142.8 ps)
@@ -526,34 +530,30 @@ Twelve paths missed the clock in earlier runs and were fixed in the RTL.
   the write.
 - The TAP framer's CRC took the word from the inbound FIFO's read pointer in the same clock (-29.1 ps,
   and -83.9 ps in a later run from the parallel framer's header register). The CRC now runs on the
-  staged word a clock behind the input, and the CRC word is folded in as it arrives. The framer now
-  has 85.1 ps in the large build and 234.4 ps in the small one.
+  staged word a clock behind the input, and the CRC word is folded in as it arrives.
 - The egress wrote a port's CRC word into its response buffer straight from the CRC register
   (-9.9 ps at 37 endpoints in the large build). The CRC word is now registered ahead of the buffer,
-  so the buffer's write data always comes from a register. The egress now has 229.9 ps in the large
-  build and 318.8 ps in the small one.
+  so the buffer's write data always comes from a register.
 - A first version of that egress fix made the small build miss by 26.2 ps at one endpoint in the
   merge, on a path from the parallel framer's error phase through the egress arbiter's pick and take
   to the merge's output register. A stale response is now taken in the clock after its pick, and the
-  sources' ready comes from the registered source. The merge now has 666.5 ps in the small build.
+  sources' ready comes from the registered source.
 - The syndrome log's READ_ECC snapshot registers took their load enable from the node controller's
   read pulse, late in the decode clock (-10.1 ps in the small build and -95.2 ps in the large one).
   The snapshot now loads in every clock and holds no entries, and the log presents the entries from
-  its storage in the clock after the read. The log's worst endpoint now has 233.8 ps in the large
-  build and 284.1 ps in the small one.
+  its storage in the clock after the read.
 
 A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
 unbuffered, or through adders and XOR trees that one run maps into slow chains. A slack within about
 300 ps of zero is therefore not settled by one RTL state, and a change of the constraints redraws
-the netlist in the same way. In the large build this holds for the framer (85.1 ps), the repair
-controller (139.3 ps), the fail capture (185.3 ps), the redundancy analysis in the glue row
-(201.2 ps), the memory wrapper's ECC decode (220.6 ps), the egress (229.9 ps) and the ring router
-(241.7 ps). In the small build it holds for the repair controller (193.2 ps), the framer (234.4 ps)
-and the syndrome log in the glue row (284.1 ps).
+the netlist in the same way. In the large build this holds for the memory wrapper's ECC decode, the
+framer, the syndrome log and the redundancy analysis in the glue row, the egress, the repair
+controller and the march sequencer. In the small build it holds for the framer, the ring router, the
+repair controller and the syndrome log in the glue row.
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,646 nets
-over the library's slew limit and 238 over its capacitance limit in the large build (2,859 and 62 in
+Depth counts the cells after the launching register. The netlist before layout also has 8,630 nets
+over the library's slew limit and 192 over its capacitance limit in the large build (2,803 and 72 in
 the small build), all of them left to layout's buffering.
 
 Not yet run
@@ -577,15 +577,14 @@ the routed, extracted layout. The floorplan starts at 40% utilization, and hold 
 margin of 20 ps (``HOLD_SLACK_MARGIN``). The tools and the reports that ``make pnr`` reads are
 described with the tools.
 
-Results
-~~~~~~~
+Results after routing
+~~~~~~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make pnr`` as one command on 3 cores (the default
-``PNR_CORES``), in a clean clone of the current RTL with the ECC arrays. It shared an 8-core machine
-with a run of the long list of formal proofs on three other cores, at a load of at most about 7. In
-one build folder it ran synthesis, the layout to ``finish`` with the GDS merge, the report, and then
-the two jobs of equivalence, one after the other. The synthesized netlist has 517,505 cells, 123,621
-of them registers, and 8 macros. The timing figures come from the final report on the extracted
+``PNR_CORES``), on the current RTL. It shared the machine with other runs, and the load was not
+recorded. In one build folder it ran synthesis, the layout to ``finish`` with the GDS merge, the
+report, and then the two jobs of equivalence, one after the other. The synthesized netlist is the
+small build's under Results above. The timing figures come from the final report on the extracted
 parasitics.
 
 .. list-table:: Small build after routing
@@ -595,31 +594,31 @@ parasitics.
      - value
      - target
    * - instances, fill and tap cells included
-     - 1,416,360
+     - 1,414,862
      - 
    * - cell area, fill excluded
-     - 104,242 um²
+     - 104,333 um²
      - 
    * - utilization
      - 41.4%
      - 
    * - worst setup slack at ``WC``
-     - +751.25 ps
+     - +608.35 ps
      - no negative slack
    * - worst hold slack at ``WC``
-     - +34.43 ps
+     - +31.72 ps
      - no negative slack
    * - worst setup slack at ``BC``
-     - +1,321.00 ps
+     - +1,207.87 ps
      - no negative slack
    * - worst hold slack at ``BC``
-     - +17.56 ps
+     - +18.83 ps
      - no negative slack
    * - router DRC violations
      - 0
      - 0
    * - unrouted nets
-     - 0 of 547,240
+     - 0 of 546,722
      - 0
    * - ports without a minimum or maximum delay, untimed endpoints
      - 0
@@ -631,16 +630,18 @@ parasitics.
      - proved
      - proved
 
-The worst setup endpoint at ``WC`` is ``parallel_framer.crc[18]``. The worst endpoint of the netlist
-in synthesis, ``repair_ctrl.word_index[1]`` (193.2 ps in the unit table), keeps 821.13 ps after
-routing. At ``BC`` the worst setup endpoint is bit 34 of the write data of a macro of the main RAM of
-node 1, slot 2, from the input ``func_write_data[921]``. The worst hold endpoint at ``WC`` is
-``scan.step_out[3]`` of node 2, from the input ``scan_out[19]``. At ``BC`` it is
-``tap_bridge.snapshot[1]`` on ``tck``, and on ``clk`` it is a register of the fail FIFO's second
-stage in node 3 (+17.57 ps). The tree of ``clk`` has 123,204 sinks. After routing its rising edge
-reaches the registers and macros 315.5 to 507.2 ps after the clock port at ``WC`` and 195.4 to
-310.7 ps at ``BC``. The reference pin of the core port delays sits at 453.6 to 490.6 ps at ``WC`` and
-274.1 to 296.8 ps at ``BC``, in the upper half of that range.
+The five worst setup endpoints at ``WC`` are bits of the write data of the main RAM macros of slot 2
+in nodes 0 to 2, where the array is protected by ECC. The worst of them, bit 33 of a macro of node 0,
+is reached from the input ``func_write_data[345]`` through the encoder, and at ``BC`` the worst setup
+endpoint is bit 34 of a macro of node 1, from ``func_write_data[869]``. The worst endpoint of the
+netlist in synthesis, ``parallel_framer.crc[20]``, is not among the ten worst endpoints of ``clk`` at
+``WC`` after routing, the last of which keeps 715.94 ps. The worst hold endpoint at ``WC`` is
+``scan.step_out[6]`` of node 3, from the input ``scan_out[30]``, and on ``tck`` the worst keeps
+94.00 ps. At ``BC`` the worst hold endpoint is a register of the fail FIFO's second stage in node 1,
+and on ``tck`` it is ``tap_bridge.snapshot[13]`` (+19.41 ps). The tree of ``clk`` has 123,388 sinks.
+After routing its rising edge reaches the registers and macros 337.5 to 594.3 ps after the clock port
+at ``WC`` and 197.5 to 351.4 ps at ``BC``. The reference pin of the core port delays sits at 541.9 to
+565.6 ps at ``WC`` and 318.2 to 332.2 ps at ``BC``, in the upper half of that range.
 
 .. list-table:: Worst core port paths after routing (ps)
    :header-rows: 1
@@ -649,28 +650,32 @@ reaches the registers and macros 315.5 to 507.2 ps after the clock port at ``WC`
      - ``WC``
      - ``BC``
    * - input setup
-     - +810.14
-     - +1,321.00
+     - +608.35
+     - +1,207.87
    * - input hold
-     - +34.43
-     - +25.34
+     - +31.72
+     - +34.28
    * - output setup
-     - +1,084.98
-     - +1,487.90
+     - +1,032.21
+     - +1,473.52
    * - output hold
-     - +90.73
-     - +28.73
+     - +100.28
+     - +30.93
 
-After the clock tree, 726 endpoints were short of the hold margin (worst -16.8 ps), and the repair
-inserted 1,057 hold buffers there. After global routing 212 endpoints were short of the margin but
-none below zero (worst +10.6 ps), and the repair inserted 1,093 more. No endpoint missed setup at
-either repair, with 749.1 ps to spare after the clock tree and 753.3 ps after global routing.
+After the clock tree, the setup repair counted 5 endpoints short of setup, all at the write data of
+the slot 2 main RAM macros, the worst at -378.5 ps. That count takes wires a little worse than the
+timing that follows it. The repair resized 6,582 cells, replaced 1,891 buffers by 1,035 new ones and
+rebuilt 637 cones of logic, and left 491.9 ps. The hold repair then found 1,057 endpoints short of
+the hold margin (worst -44.4 ps) and inserted 1,748 hold buffers. After global routing no endpoint
+missed setup, with 495.6 ps to spare before the repair and 549.4 ps after it. 270 endpoints were short
+of the hold margin but none below zero (worst +8.8 ps), and the repair inserted 1,579 more hold
+buffers and resized 448 cells.
 
 Both equivalence jobs passed with exit 0. They leave the registers free rather than pairing them one
 to one, do not look for glitches on clocks and resets, and compare the 8 macros at their pins. The
-synthesized netlist was proved against the RTL in 219 s on 2 threads, with an X of the RTL free to
-take any value and the stages of synthesis as hints, and took 12.2 GB of memory at its peak. The
-routed netlist was proved against the synthesized one in 13 s and 1.8 GB. Together they prove the
+synthesized netlist was proved against the RTL on 2 threads, with an X of the RTL free to take any
+value and the stages of synthesis as hints, and took 12.2 GB of memory at its peak. The routed
+netlist was proved against the synthesized one with 1.7 GB at its peak. Together they prove the
 routed netlist equal to the RTL.
 
 .. list-table:: Wall time of each step (s)
@@ -679,33 +684,33 @@ routed netlist equal to the RTL.
    * - step
      - time
    * - synthesis with its stages and reference
-     - 107
+     - 145
    * - netlist read, floorplan, macros, taps and power grid
-     - 27
+     - 50
    * - global placement
-     - 77
+     - 89
    * - resizing and detailed placement
-     - 54
+     - 60
    * - clock tree and its repair
-     - 105
+     - 134
    * - global routing and its repair
-     - 63
+     - 61
    * - detailed routing
-     - 76
+     - 83
    * - fill and final report
-     - 48
+     - 55
    * - GDS merge
-     - 57
+     - 137
    * - layout in all, steps above from the netlist read on
-     - 561
+     - 746
    * - equivalence, synthesized netlist against the RTL
-     - 219
+     - 458
    * - equivalence, routed netlist against the synthesized one
-     - 13
+     - 28
 
-The layout steps above take 508 s together. The rest of the layout's time is spent between them, in
+The layout steps above take 669.5 s together. The rest of the layout's time is spent between them, in
 the make rules and the setup of the GDS merge. The time of the whole command was not recorded, and
-its four timed steps take 900 s together.
+its four timed steps take 1,377 s together.
 
 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
