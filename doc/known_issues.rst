@@ -32,15 +32,15 @@ Sign-off not complete
 
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
-  The routed block keeps 25.34 ps of input hold and 28.73 ps of output hold at ``BC``, so the chip's
+  The routed block keeps 34.28 ps of input hold and 30.93 ps of output hold at ``BC``, so the chip's
   tree may bring the clock of the launching flops outside at most that much earlier than the reference
   leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
   and that bound has not been checked.
-- The proof of the synthesized netlist against the RTL took 219 s and 12.2 GB of memory in the last
-  ``make pnr``, 355 s and 11.9 GB in the run before, and 1,283 s and 12.7 GB in the one before
-  that. An earlier run ended with no answer after 4,000 s on a loaded machine, when its guide through
-  the synthesis stages passed its share of time, memory or disk. We did not find which, so the proof
-  can end open again on a busy machine, and ``make pnr`` then fails.
+- The proof of the synthesized netlist against the RTL took 458 s and 12.2 GB of memory in the last
+  ``make pnr``, 219 s and 12.2 GB in the run before, 355 s and 11.9 GB two runs before, and 1,283 s
+  and 12.7 GB three runs before. An earlier run ended with no answer after 4,000 s on a loaded
+  machine, when its guide through the synthesis stages passed its share of time, memory or disk. We
+  did not find which, so the proof can end open again on a busy machine, and ``make pnr`` then fails.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
 - The team simulator's run of the large build's CI list with every bound checker was made before the
@@ -253,10 +253,9 @@ Weaknesses found by reading or by probes
   before it uses the design's own CRC function, so it checks when the word is written and not the
   polynomial, which the harness checks against zlib on every packet. It has not been shown to fail on
   a planted fault.
-- Synthesis's estimate of the layout leaves 15.1 ps of the clock in both builds (``make synth-large``,
-  ``make synth-small``), on the write into an ECC array's main RAM macro in the large build and on the
-  ECC decode in the small one. The small build's layout meets the clock with 751.25 ps at ``WC``, but
-  the large build is not laid out.
+- Synthesis's estimate of the layout leaves 31.3 ps of the clock in the large build and 47.5 ps in
+  the small build (``make synth-large``, ``make synth-small``), on the ECC decode in both. The small
+  build's layout meets the clock with 608.35 ps at ``WC``, but the large build is not laid out.
 - The specification gives ``port_in_ready`` as low from the second rising edge of ``clk`` after
   ``rst_n`` falls. The reset synchronizer sets its output asynchronously, so ready falls as soon as
   ``rst_n`` falls, which is within that bound.
@@ -272,8 +271,8 @@ Weaknesses found by reading or by probes
   after a read.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
-  On the current RTL every node controller endpoint has at least 495.3 ps of slack in the large build
-  and 682.3 ps in the small build (``make synth-large``, ``make synth-small``).
+  On the current RTL every node controller endpoint has at least 433.4 ps of slack in the large build
+  and 647.4 ps in the small build (``make synth-large``, ``make synth-small``).
 - The TAP's capture limits (a snapshot at most 12 rising TCK edges old, STATUS zero for at most 32
   edges after a reset ends) were derived by hand, allowing one edge for each synchronizer to settle.
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
