@@ -10,8 +10,6 @@ ECC-protected arrays
 
 The ECC addition is built as the specification states, and these points are open.
 
-- The checkers' run of the small build's CI list (``make sim-checkers-ci``) came before
-  ``ecc_read_during_events`` and the stimuli added for the ECC cover points.
 - ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
   minutes 6 s against 90 minutes, and the ECC tests, slice shapes and mutant rows added about 900 s of
   processor time since (8,310 s in all on 8 cores), so the 2-core run may now come close to its limit.

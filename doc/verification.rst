@@ -982,9 +982,9 @@ The longer runs stay outside CI:
   their full counts,
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
-The last run of ``.ci/run``, on a clean clone of the final tree with an empty home folder, had all 8
-cores of the machine to itself. It took 22 minutes 40 s against half an hour, and its stages'
-processor time adds up to 8,310 s against 9,000 s. The 2-core column comes from the run pinned to 2
+The last run of ``.ci/run``, on a clean clone of the current RTL and tests with an empty home folder,
+shared the machine's 8 cores with one simulation job for its first 17 minutes. It took 24 minutes 13 s
+against half an hour, and its stages' processor time adds up to 8,282 s against 9,000 s. The 2-core column comes from the run pinned to 2
 cores (``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. The ECC tests, the new
 slice shapes and mutant rows M53 to M60 added about 900 s of processor time to the test and mutant
 stages since, and the 2-core run has not been repeated.
@@ -1000,8 +1000,8 @@ stages since, and the 2-core run has not been repeated.
      - 2 cores before the ECC addition, processor
    * - lint
      - pass
-     - 115
-     - 70
+     - 135
+     - 79
      - 66
      - 86
    * - elab
@@ -1011,34 +1011,34 @@ stages since, and the 2-core run has not been repeated.
      - 4
      - 4
    * - test
-     - pass, 5,593 checks
-     - 895
-     - 6,085
+     - pass, 5,645 checks
+     - 992
+     - 6,246
      - 3,655
      - 6,688
    * - coverage-report
-     - pass, small build 98.17% of lines, 97.60% of branches, 291 of 294 cover points and 3 known misses
-     - 16
-     - 16
+     - pass, small build 98.09% of lines, 97.69% of branches, 291 of 294 cover points and 3 known misses
+     - 13
+     - 12
      - 16
      - 17
    * - formal
      - pass, 29 proofs
-     - 530
-     - 349
+     - 539
+     - 340
      - 244
      - 478
    * - mutants
      - pass, 53 rows: 47 killed, 4 proved equivalent, 2 waived
-     - 465
-     - 1,788
+     - 461
+     - 1,602
      - 821
      - 1,555
 
 On 8 cores lint, elab and the proofs run one after another beside the tests, so their wall times
-overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,245 s
-of processor time and the slice bench 992 s. The longest top-level test, ``ecc_view_march_c`` on the
-large build, ran 262 s of its 3,600 s limit, and the longest proof (``power_sched:reach``) 83 s. Before the ECC addition the top-level tests took
+overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,360 s
+of processor time and the slice bench 985 s. The longest top-level test, ``ecc_view_march_c`` on the
+large build, ran 266 s of its 3,600 s limit, and the longest proof (``power_sched:reach``) 88 s. Before the ECC addition the top-level tests took
 4,870 s on 2 cores, and an earlier 2-core run, before the assertion-control answers were kept and the
 mutants reused the test stage's builds, took 104 minutes 20 s and 11,723 s of processor time.
 
@@ -1046,19 +1046,18 @@ Sign-off simulation
 -------------------
 
 These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
-team's simulator with every bound checker, passed all 103 runs of the small build's CI list on the ECC
-RTL (``make sim-checkers-ci``), with no assertion message in the log. That run came before
-``ecc_read_during_events`` joined the list and before the stimuli added for the ECC cover points. The
-large build's former CI list passed in the same way once, before the ECC addition.
+team's simulator with every bound checker, passed all 112 runs of the small build's CI list on the
+current RTL (``make sim-checkers-ci``), with no assertion message in the log. The large build's former
+CI list passed in the same way once, before the ECC addition.
 
-The small build's synthesized netlist, the one that was laid out, passes ``smoke``,
-``diag_full_rate`` and ``ecc_gate_traffic`` in the harness with the PDK's cell models and behavioural
-macro models (``make gate-small``). ``ecc_gate_traffic`` drives functional ECC traffic with injected
-single and double errors and checks every read, count and log entry against the model. Started from X
-in four-state simulation with both resets held and released, the netlist leaves reset with every
-control output known and finishes boot 2,334 clocks after reset. At gate level the checkers and the
-DPI RAM models are absent, so fault-injection tests do not run there, and the model bridge keeps the
-arrays' contents in the model's own memories. The large build's netlist has not been simulated.
+The small build's synthesized netlist, the one that was laid out, passes ``smoke``, ``diag_full_rate``
+and ``ecc_gate_traffic`` in the harness with the PDK's cell models and behavioural macro models (``make
+gate-small``). ``ecc_gate_traffic`` drives functional ECC traffic with injected single and double errors
+and checks every read, count and log entry against the model. Started from X in four-state simulation
+with both resets held and released, the netlist leaves reset with every control output known,
+``irq_ecc`` included, and finishes boot 2,334 clocks after reset. At gate level the checkers and the DPI
+RAM models are absent, so fault-injection tests do not run there, and the model bridge keeps the arrays'
+contents in the model's own memories. The large build's netlist has not been simulated.
 
 Coverage
 --------
@@ -1117,12 +1116,12 @@ be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the
 and the reason, and is then printed as a known miss.
 
 The small build's figures below come from ``make coverage-report`` on the data of ``make test
-COVERAGE=1`` in the 8-core run of ``.ci/run`` on the final tree (5,593 checks passed). The large
-build's come from ``make coverage-long`` on the ECC RTL: its test stage and long list ran before the
-stimuli added for the ECC cover points, so ``ecc_inject``, ``ecc_refusals``, ``ecc_tap_reset``,
-``ecc_read_during_events`` and ``ecc_gate_traffic`` were then run again on the large coverage build
-from the final tree, their data replacing that of their first runs, and the report was made over all
-of it.
+COVERAGE=1`` in the last run of ``.ci/run`` on the current RTL (5,645 checks passed). The large
+build's come from ``make coverage-long`` on the RTL before the latest changes to the march sequencer,
+the egress and the TAP bridge, and have not been measured since. Its test stage and long list ran
+before the stimuli added for the ECC cover points, so ``ecc_inject``, ``ecc_refusals``,
+``ecc_tap_reset``, ``ecc_read_during_events`` and ``ecc_gate_traffic`` were then run again on the large
+coverage build, their data replacing that of their first runs, and the report was made over all of it.
 
 .. list-table::
    :header-rows: 1
@@ -1133,8 +1132,8 @@ of it.
      - cover points hit
      - known misses
    * - small
-     - 98.17% (860 of 876)
-     - 97.60% (1,586 of 1,625)
+     - 98.09% (871 of 888)
+     - 97.69% (1,605 of 1,643)
      - 291 of 294
      - 3
    * - large
