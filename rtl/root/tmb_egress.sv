@@ -168,6 +168,7 @@ module tmb_egress
     logic fifo_empty;
     logic take;
     logic command_next;
+    logic framer_withdraws;
     logic [31:0] crc;
     logic [31:0] crc_next;
     word_t crc_word;  // body word still to be folded into crc
@@ -227,6 +228,10 @@ module tmb_egress
       end
     end
 
+    // A framer error response is a route word and a command word, so before the command word is
+    // next no word of it has been taken
+    assign framer_withdraws = (source == SOURCE_TAP) && !command_next;
+
     always_comb begin
       source_take[p] = '0;
       source_take[p][source] = take;
@@ -239,9 +244,11 @@ module tmb_egress
         last_source <= '0;
         command_next <= 1'b0;
       end else if (port_flush[p]) begin
-        // A flush cuts off the packet being written. Its remaining flits are consumed unwritten.
+        // A flush cuts off the packet being written. Its remaining flits are consumed unwritten,
+        // except those of a TAP framer error response whose route word has not been taken: the
+        // framer drops that response whole at the flush.
         if (state[p] == WRITE_BODY) begin
-          state[p] <= WRITE_DROP;
+          state[p] <= framer_withdraws ? WRITE_IDLE : WRITE_DROP;
         end else if (state[p] == WRITE_CRC) begin
           state[p] <= WRITE_IDLE;
         end

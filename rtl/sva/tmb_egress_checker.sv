@@ -50,11 +50,11 @@ module tmb_egress_checker
     logic flush;
     logic open;
 
-    // The TAP framer may withdraw its error response when its port is reset.
+    // The TAP framer may withdraw its error response in the clock its port is reset.
     assign flush = (s == SOURCES - 1) && tap_reset;
 
     assert property (@(posedge clk) disable iff (rst)
-        source_valid[s] && !source_ready[s] && !flush |=> source_valid[s]
+        source_valid[s] && !source_ready[s] && !flush |=> flush || source_valid[s]
         && $stable(
         source_flit[s]
     ))
