@@ -17,8 +17,9 @@ TAP and crossing
 ``tmb_tap`` is the IEEE 1149.1 controller with a 4-bit instruction register. TDO changes on the falling
 edge. ``trst_n`` resets the TAP asynchronously, as the standard requires, and is the one asynchronous
 reset of the design. The PACKET register is 34 bits. At Capture-DR it samples whether the inbound FIFO
-has reserved a slot for this scan and whether a response word is waiting. At Update-DR it writes the
-shifted word into the reserved slot and removes the captured response word.
+has reserved a slot for this scan and whether a response word is waiting. At the rising edge of TCK that
+leaves Update-DR it writes the shifted word into the reserved slot and removes the captured response
+word.
 
 ``tmb_tap_bridge`` holds two gray-coded asynchronous FIFOs of 8 words (``tmb_async_fifo``) and the status
 snapshot, which crosses by a request and acknowledge handshake so that Capture-DR never waits for
@@ -28,7 +29,7 @@ sides are empty and boot is done.
 
 The write side of ``tmb_async_fifo`` also gives its count of words, from its write pointer and its copy
 of the read pointer, and zero while it clears. A word that the host fetches from the outbound FIFO
-leaves that count three or four clocks after its Update-DR, because the read pointer crosses back
+leaves that count three or four clocks after the TCK edge that removes it, because the read pointer crosses back
 through the synchronizer and one more register. The bridge keeps the last-word flag of each word it
 hands to the outbound FIFO in eight flops on the clk side. It retires one flag per clock while it has
 handed over more words than the FIFO's count shows, and counts the last words it holds unretired. The
@@ -127,7 +128,7 @@ so a source's ready depends on the registered source alone.
 The TAP buffer keeps a last-word flag beside each word, and the flag travels with the word through the
 output register to the bridge. The words waiting for the TAP (STATUS bits 23:16) are the sum of the
 TAP buffer's count, the output register and the bridge's count of the outbound FIFO, registered once,
-so a fetched word leaves the status word four or five clocks after its Update-DR.
+so a fetched word leaves the status word four or five clocks after the TCK edge that removes it.
 
 A TAP reset flushes the TAP buffer, the output register and the clk side of the outbound FIFO. Every
 response with a word among them is counted once in the TAP port's ``stale_drops``, and so is the
@@ -140,7 +141,7 @@ Their sum at the flush is added to ``stale_drops`` two clocks later. A response 
 written has its remaining words consumed with no second count. A response still on the ring carries
 the old epoch and is counted when the arbiter picks it stale. A response whose last word the host has
 fetched is not counted. The core learns of a fetch only through the read pointer, though, so a
-``trst_n`` that falls within about two clocks of the Update-DR that fetched a response's last word can
+``trst_n`` that falls within about two clocks of the TCK edge that removed a response's last word can
 still count that response. A TAP reset through Test-Logic-Reset comes two TCK cycles or more after any
 Update-DR and is exact. The parallel port is never flushed, so its ``stale_drops`` counts stale
 picks alone.

@@ -617,8 +617,8 @@ whose epoch is no longer current are dropped at the egress and counted in ``stal
 
 The TAP reset also drops every response queued for the TAP, in the egress buffer or in the outbound
 FIFO, and counts each response of which a word is dropped once in the TAP port's ``stale_drops``, a
-response partly fetched through PACKET included. A response whose last word was fetched by an Update-DR
-less than 10 ns before ``trst_n`` falls may still be counted.
+response partly fetched through PACKET included. A response whose last word was removed less than
+10 ns before ``trst_n`` falls may still be counted.
 
 Injection, fences and multicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1754,9 +1754,10 @@ The crossing holds an inbound and an outbound FIFO of 8 words each.
      - response word
      - word to send
 
-At Update-DR the word shifted in is written into the reserved slot when in_ready was captured as 1 and
-in_valid is 1. Otherwise the reservation is released and the word is discarded. The captured response
-word is removed from the outbound FIFO at Update-DR when out_valid was captured as 1. So the host learns
+At the rising edge of TCK that leaves Update-DR the word shifted in is written into the reserved slot
+when in_ready was captured as 1 and in_valid is 1. Otherwise the reservation is released and the word is
+discarded. At the same edge the captured response word is removed from the outbound FIFO when out_valid
+was captured as 1. A ``trst_n`` that falls before that edge writes and removes nothing. So the host learns
 the fate of each word in the scan that carries it, and a host that shifts fewer than 34 bits loses the
 captured response word. A scan that shifts fewer than 34 bits writes nothing, and a longer one writes
 the last 34 bits shifted in. A scan that ends in
