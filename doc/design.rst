@@ -138,7 +138,9 @@ response being written, whether it is framed by a framer or comes from the ring 
 - the last words that the bridge still holds unretired.
 
 Their sum at the flush is added to ``stale_drops`` two clocks later. A response cut off while it is being
-written has its remaining words consumed with no second count. A response still on the ring carries
+written has its remaining words consumed with no second count. The exception is a TAP framer error
+response whose route word the writer has not yet taken. The framer drops that response whole at the
+flush, so the writer goes idle instead of waiting for a tail that never comes. A response still on the ring carries
 the old epoch and is counted when the arbiter picks it stale. A response whose last word the host has
 fetched is not counted. The core learns of a fetch only through the read pointer, though, so a
 ``trst_n`` that falls within about two clocks of the TCK edge that removed a response's last word can
