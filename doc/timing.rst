@@ -160,11 +160,11 @@ Liberty views have a single typical corner, so the macro delays are not those of
 Results
 -------
 
-The large build's figures come from one run of ``make synth-large`` with ``SYNTH_THREADS=4`` on the
-current RTL, on a machine where other runs kept about three to five more cores busy. The small build's
-figures come from the synthesis step of ``make pnr`` on 3 threads (see Layout). A separate run of
-``make synth-small`` with ``SYNTH_THREADS=3`` wrote an identical netlist and unit table, and its
-processor time and peak memory are the ones given below. Slacks are in ps, from the unit table. The
+The large build's figures come from one run of ``make synth-large`` with ``SYNTH_THREADS=2`` on the
+current RTL. The small build's figures come from the synthesis step of ``make pnr`` on 3 threads (see
+Layout). A separate run of ``make synth-small`` with ``SYNTH_THREADS=2`` wrote an identical netlist
+and unit table, and its times and peak memory are the ones given below. The three runs shared the
+machine with other jobs, at a load of 10 to 23. Slacks are in ps, from the unit table. The
 redundancy analysis and the syndrome log have no instance name of their own in the table, so their
 endpoints are counted as glue.
 
@@ -177,79 +177,79 @@ endpoints are counted as glue.
      - small slack
      - small failing / endpoints
    * - framer
-     - 123.7
+     - 177.8
      - 0 / 5,707
-     - 106.5
+     - 133.5
      - 0 / 5,707
    * - inject
-     - 645.7
+     - 559.9
      - 0 / 266
-     - 638.3
+     - 445.4
      - 0 / 266
    * - merge
-     - 727.6
+     - 685.5
      - 0 / 1,538
-     - 533.4
+     - 639.3
      - 0 / 1,536
    * - egress
-     - 192.9
+     - 232.5
      - 0 / 8,724
-     - 363.1
+     - 216.7
      - 0 / 8,724
    * - root_ctrl
-     - 890.2
+     - 897.6
      - 0 / 816
-     - 624.9
+     - 1,051.4
      - 0 / 706
    * - power_sched
-     - 478.7
+     - 423.5
      - 0 / 2,782
-     - 917.0
+     - 941.2
      - 0 / 360
    * - repair_ctrl
-     - 218.2
+     - 293.2
      - 0 / 4,294
-     - 217.7
+     - 200.0
      - 0 / 2,154
    * - tap
-     - 2,064.1
+     - 2,077.8
      - 0 / 171
-     - 2,024.6
+     - 2,080.1
      - 0 / 171
    * - tap_bridge
-     - 591.1
+     - 1,025.5
      - 0 / 784
-     - 980.4
+     - 886.6
      - 0 / 784
    * - ring_router
-     - 339.8
+     - 160.0
      - 0 / 31,083
-     - 170.8
+     - 215.3
      - 0 / 7,623
    * - node_ctrl
-     - 433.4
+     - 508.9
      - 0 / 55,584
-     - 647.4
+     - 688.6
      - 0 / 13,732
    * - fail_capture
-     - 362.1
+     - 404.0
      - 0 / 73,792
-     - 666.5
+     - 563.2
      - 0 / 11,812
    * - march_seq
-     - 278.3
+     - 404.0
      - 0 / 14,304
-     - 677.3
+     - 759.7
      - 0 / 3,544
    * - mem_wrap
-     - 92.6
+     - 256.5
      - 0 / 98,512
-     - 352.4
+     - 335.0
      - 0 / 38,488
    * - glue
-     - 123.7
+     - 176.3
      - 0 / 75,696
-     - 256.9
+     - 220.1
      - 0 / 29,148
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
@@ -261,8 +261,8 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 1,541,111
-     - 517,335
+     - 1,539,785
+     - 518,128
    * - registers
      - 341,103
      - 123,805
@@ -270,69 +270,74 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - 208
      - 8
    * - area (um²)
-     - 667,434
-     - 100,521
+     - 667,241
+     - 100,571
    * - worst slack, unit table (ps)
-     - 92.6
-     - 106.5
+     - 160.0
+     - 133.5
    * - total negative slack, unit table (ps)
      - 0.0
      - 0.0
    * - worst slack, layout estimate (ps)
-     - 31.3
-     - 47.5
+     - 19.7
+     - 11.2
    * - wall time of the make target
-     - 4 min 02 s
-     - not recorded
+     - 10 min 25 s
+     - 3 min 28 s
    * - processor time of synthesis (s)
-     - 349
-     - 107
+     - 398
+     - 126
    * - processor time of the make target (s)
-     - 515
-     - not recorded
+     - 623
+     - 186
    * - peak memory of synthesis (GB)
-     - 5.1
-     - 1.7
+     - 4.3
+     - 1.5
 
 Both builds meet the clock of 2,353 ps in the unit table, with no failing endpoint. The worst path of
-the large build is the ECC decode in the memory wrapper of node 4, from ``spare_select`` to a status
-bit of the decode register, and that of the small build is the parallel framer's CRC, from the staged
-word to ``parallel_framer.crc[20]``. The latest path of synthesis's layout estimate is the ECC decode
-in both builds, in node 13 of the large build and node 3 of the small one. The registered port holds
+the large build is in the command buffer of the ring router of node 11, from its forward index to
+``forward_packets[4]``, and that of the small build is the TAP framer's CRC, from the staged word to
+``tap_framer.crc[19]``. The latest path of synthesis's layout estimate is the ECC decode of node 1 in
+both builds, from ``spare_select`` to a status bit of the decode register. The registered port holds
 are endpoints of the injection and keep at least the slack of its row.
 
 The processor time and peak memory of synthesis are the figures the tool reports once the netlist is
 written, and the make target spends the rest of its time on the unit table and its path reports. For
-the large build's make target, ``time`` reported 508 s of user and 7 s of system time and a peak
-resident memory of 5.26 GB. The wall and processor time of the small build's make target were not
-recorded. In ``make pnr``, synthesis of the small build with its stages and the RTL reference for
-equivalence checking took 178 s of processor time and 3.1 GB at its peak.
+the make targets, ``time`` reported 618 s of user and 5 s of system time in the large build and 185 s
+and 1.5 s in the small one, and no peak memory. In ``make pnr``, synthesis of the small build with its
+stages and the RTL reference for equivalence checking took 213 s of processor time and 3.2 GB at its
+peak.
 
-The 200 worst endpoints of the large build reach 213.0 ps. They are 162 bits of the TAP framer's
-packet store, all from the bridge's synchronizer of the TAP reset (173.7 ps and up), 20 bits of a
-redundancy intake's summary (198.9 ps and up) and 2 bits of a redundancy search walker (196.4 ps and
-up). The rest are 7 CRC bits of the parallel framer, 4 bits of an ECC decode register, 3 bits of a
-syndrome log's event number and 2 CRC bits of the egress, each group led by the worst endpoint of its
-row in the table. The 200 worst endpoints of the small build reach 340.0 ps. They are 132 bits of the
-repair controller's signature, all from the fuse port's read code (258.9 ps and up), and 21 CRC bits
-of the TAP framer (126.2 ps and up). The rest are 23 CRC bits of the parallel framer, 12 bits of the
-ring routers' command buffers, all from their forward index, 6 bits of the repair controller's word
-index and 6 counts of the syndrome log, from the node controller's payload register, each group led by
-the worst endpoint of its row in the table.
+The 200 worst endpoints of the large build reach 335.5 ps. They are 58 bits of the summaries of three
+redundancy intakes (267.0 ps and up) and 23 bits of the repair controller's signature, all from the
+fuse port's read code (300.5 ps and up). The rest are 53 bits of the syndrome logs' counts and event
+numbers, most of them from the node controller's payload register, 32 CRC bits of the two framers, 16
+bits of two ring routers' command buffers and credits, all from their forward index, 12 more bits of
+the repair controller, all from its word index, 4 bits of an ECC decode register and 2 CRC bits of the
+egress, each group led by the worst endpoint of its row in the table. The 200 worst endpoints of the
+small build reach 323.6 ps. They are 74 bits of the repair controller's signature, all from the fuse
+port's read code (271.3 ps and up), 29 bits of the TAP framer's packet store output from the
+injection's flit register (284.6 ps and up) and 19 bits of one packet store word from the framer's
+idle count (323.5 ps and up). The rest are 29 CRC bits of the two framers, 24 bits of the syndrome
+logs' counts and event numbers, 12 more bits of the repair controller, all from its word index, 7 CRC
+bits of the egress and 6 bits of two ring routers' command buffers, each group led by the worst
+endpoint of its row in the table.
 
 The ECC arrays (slot 2 of every node) add the longest new paths of the memory wrapper:
 
 - The functional read decode. The worst endpoint of the memory wrapper in both builds is a status bit
   of the ECC decode register, reached from the spare-row select (``spare_select``) through the read
-  steering and the decoder. The 20 worst endpoints of the wrapper are all decode register bits, the
-  20th with 321.9 ps in the large build and 520.7 ps in the small one.
+  steering and the decoder. All but two of the wrapper's 20 worst endpoints are decode register bits
+  in the large build, the 20th with 428.5 ps, and all 20 in the small build, the 20th with 547.6 ps.
 - The write into an ECC array, from the functional write data through the write data select, the
-  encoder and the column selects to the write data of a main RAM macro. The unit table times the
-  macro inputs, but none of them is among the wrapper's 20 worst endpoints there. After routing these
-  are the worst setup paths of the small build (see Layout).
-- The syndrome log. Its worst endpoint in the large build is a bit of the running event number of
-  node 8, reached from a march sequencer's operation index over 44 cells. In the small build it is the
-  count of entries returned by a READ_ECC, from the node controller's payload register.
+  encoder and the column selects to the write data of a main RAM macro. In the large build two of the
+  wrapper's 20 worst endpoints are such macro inputs (bit 28 of two macros of node 14, 352.8 ps), and
+  in the small build none is. After routing these are the worst setup paths from the core inputs,
+  and the worst setup paths of the small build at ``BC`` (see Layout).
+- The syndrome log. Its worst endpoint in the large build is a bit of the count of events that slot 2
+  of node 6 could not log, reached from the node controller's payload register over 22 cells. In the
+  small build it is the count of entries returned by a READ_ECC, from the same register. After
+  routing this count has the worst setup slack of the small build at ``WC``.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -343,80 +348,80 @@ The ECC arrays (slot 2 of every node) add the longest new paths of the memory wr
      - start
      - end
    * - framer
-     - 123.7
-     - 14
-     - ``parallel_framer.staged[1]``
-     - ``parallel_framer.crc[20]``
+     - 177.8
+     - 16
+     - ``tap_framer.staged[6]``
+     - ``tap_framer.crc[19]``
    * - inject
-     - 645.7
-     - 24
-     - ``inject.b_flit[35]``
-     - ``inject.class_capture``
+     - 559.9
+     - 21
+     - ``inject.a_flit[12]``
+     - ``inject.lock_valid``
    * - merge
-     - 727.6
-     - 13
-     - ``inject.b_flit[35]``
-     - ``merge.entry[3][112]``
+     - 685.5
+     - 15
+     - ``inject.a_flit[12]``
+     - ``merge.entry[5][26]``
    * - egress
-     - 192.9
-     - 18
-     - ``egress.g_port[1].crc[0]``
-     - ``egress.g_port[1].crc[7]``
+     - 232.5
+     - 17
+     - ``egress.g_port[1].crc[4]``
+     - ``egress.g_port[1].crc[22]``
    * - root_ctrl
-     - 890.2
+     - 897.6
      - 13
      - ``inject.outstanding[5]``
-     - ``root_ctrl.idle_words[42]``
+     - ``root_ctrl.idle_words[32]``
    * - power_sched
-     - 478.7
-     - 12
-     - ``root_ctrl.rank_write_index[1]``
-     - ``power_sched.g_beats[7].g_pair[15].lower_first``
+     - 423.5
+     - 13
+     - ``root_ctrl.rank_write_index[0]``
+     - ``power_sched.g_beats[7].g_pair[59].lower_first``
    * - repair_ctrl
-     - 218.2
-     - 29
-     - ``repair_ctrl.word_index[0]``
+     - 293.2
+     - 23
+     - ``repair_ctrl.word_index[4]``
      - ``repair_ctrl.state[2]``
    * - tap
-     - 2,064.1
+     - 2,077.8
      - 4
-     - ``tap_bridge.outbound_fifo.storage[3][24]``
+     - ``tap_bridge.outbound_fifo.storage[5][24]``
      - ``tap.dr_shift[26]``
    * - tap_bridge
-     - 591.1
-     - 17
-     - ``tap_bridge.tap_reset_sync.stage[1]``
+     - 1,025.5
+     - 19
+     - ``core_reset.chain[1]``
      - ``tap_bridge.outbound_answers[3]``
    * - ring_router
-     - 339.8
-     - 25
-     - ``g_node[5].node.router.cmd_buffer.forward_index[1]``
-     - ``g_node[5].node.router.cmd_buffer.forward_lead[5]``
+     - 160.0
+     - 26
+     - ``g_node[11].node.router.cmd_buffer.forward_index[5]``
+     - ``g_node[11].node.router.cmd_buffer.forward_packets[4]``
    * - node_ctrl
-     - 433.4
-     - 11
-     - ``g_node[3].node.ctrl.request_opcode[4]``
-     - ``g_node[3].node.ctrl.elements[256]``
+     - 508.9
+     - 12
+     - ``core_reset.chain[1]``
+     - ``g_node[9].node.ctrl.elements[132]``
    * - fail_capture
-     - 362.1
+     - 404.0
      - 14
-     - ``g_node[4].node.g_slice[2].wrapper.compare.cmp.valid``
-     - ``g_node[4].node.fail_capture.g_slot[2].slot.feedback.free_slots[3]``
+     - ``g_node[4].node.g_slice[0].wrapper.compare.cmp.main_fail``
+     - ``g_node[4].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
    * - march_seq
-     - 278.3
+     - 404.0
      - 18
-     - ``g_node[12].node.g_slice[1].sequencer.op_index[0]``
-     - ``g_node[12].node.g_slice[1].sequencer.pause_left[3]``
+     - ``g_node[10].node.g_slice[2].sequencer.state[2]``
+     - ``g_node[10].node.g_slice[2].sequencer.pause_left[0]``
    * - mem_wrap
-     - 92.6
-     - 25
-     - ``g_node[4].node.g_slice[2].wrapper.spare_select``
-     - ``g_node[4].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
+     - 256.5
+     - 22
+     - ``g_node[1].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[1].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[8]``
    * - glue
-     - 123.7
-     - 44
-     - ``g_node[8].node.g_slice[1].sequencer.op_index[0]``
-     - ``g_node[8].node.ecc_log.next_number[14]``
+     - 176.3
+     - 22
+     - ``g_node[6].node.ctrl.payload[4]``
+     - ``g_node[6].node.ecc_log.g_slot[2].g_ecc.not_logged_count[11]``
 
 .. list-table:: Worst path per unit, small build
    :header-rows: 1
@@ -427,80 +432,80 @@ The ECC arrays (slot 2 of every node) add the longest new paths of the memory wr
      - start
      - end
    * - framer
-     - 106.5
-     - 14
-     - ``parallel_framer.staged[4]``
-     - ``parallel_framer.crc[20]``
+     - 133.5
+     - 17
+     - ``tap_framer.staged[0]``
+     - ``tap_framer.crc[19]``
    * - inject
-     - 638.3
-     - 22
-     - ``inject.b_flit[36]``
-     - ``inject.class_root``
+     - 445.4
+     - 21
+     - ``inject.a_flit[11]``
+     - ``inject.a_flit[2]``
    * - merge
-     - 533.4
-     - 24
-     - ``egress.g_port[1].source[0]``
-     - ``merge.out_flit[9]``
+     - 639.3
+     - 21
+     - ``egress.g_port[0].source[0]``
+     - ``merge.out_flit[7]``
    * - egress
-     - 363.1
-     - 13
-     - ``egress.g_port[0].crc[4]``
-     - ``egress.g_port[0].crc[18]``
+     - 216.7
+     - 18
+     - ``egress.g_port[0].crc[0]``
+     - ``egress.g_port[0].crc[19]``
    * - root_ctrl
-     - 624.9
-     - 15
+     - 1,051.4
+     - 13
      - ``inject.outstanding[5]``
-     - ``root_ctrl.rank_write_data[7]``
+     - ``root_ctrl.rank_write_data[0]``
    * - power_sched
-     - 917.0
+     - 941.2
      - 12
-     - ``root_ctrl.rank_write_index[0]``
-     - ``power_sched.g_beats[2].g_pair[7].lower_first``
+     - ``root_ctrl.rank_write_index[1]``
+     - ``power_sched.g_beats[2].g_pair[11].lower_first``
    * - repair_ctrl
-     - 217.7
-     - 22
-     - ``repair_ctrl.word_index[1]``
+     - 200.0
+     - 23
+     - ``repair_ctrl.word_index[2]``
      - ``repair_ctrl.word_index[2]``
    * - tap
-     - 2,024.6
-     - 4
-     - ``tap_bridge.outbound_fifo.storage[3][22]``
-     - ``tap.dr_shift[24]``
+     - 2,080.1
+     - 3
+     - ``tap_bridge.outbound_fifo.storage[0][23]``
+     - ``tap.dr_shift[25]``
    * - tap_bridge
-     - 980.4
-     - 8
-     - ``tap_bridge.tap_reset_sync.stage[1]``
+     - 886.6
+     - 11
+     - ``core_reset.chain[1]``
      - ``tap_bridge.outbound_fifo.storage[0][4]``
    * - ring_router
-     - 170.8
-     - 27
+     - 215.3
+     - 28
      - ``g_node[1].node.router.cmd_buffer.forward_index[4]``
      - ``g_node[1].node.router.cmd_buffer.forward_packets[4]``
    * - node_ctrl
-     - 647.4
-     - 24
-     - ``g_node[3].node.ctrl.request_slots[0]``
-     - ``g_node[3].node.ctrl.run_background[65]``
-   * - fail_capture
-     - 666.5
-     - 27
-     - ``g_node[2].node.g_slice[2].wrapper.compare.cmp.main_fail``
-     - ``g_node[2].node.fail_capture.g_slot[2].slot.fail_rows[14]``
-   * - march_seq
-     - 677.3
-     - 21
-     - ``g_node[0].node.g_slice[1].sequencer.op_index[0]``
-     - ``g_node[0].node.g_slice[1].sequencer.next_word[29]``
-   * - mem_wrap
-     - 352.4
+     - 688.6
      - 19
-     - ``g_node[0].node.g_slice[2].wrapper.spare_select``
-     - ``g_node[0].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
-   * - glue
-     - 256.9
+     - ``g_node[0].node.ctrl.payload[4]``
+     - ``g_node[0].node.ctrl.run_flags[68]``
+   * - fail_capture
+     - 563.2
      - 28
-     - ``g_node[2].node.ctrl.payload[0]``
-     - ``g_node[2].node.ecc_log.ctrl.entries_returned[2]``
+     - ``g_node[0].node.g_slice[2].wrapper.compare.cmp.main_fail``
+     - ``g_node[0].node.fail_capture.g_slot[2].slot.fail_rows[14]``
+   * - march_seq
+     - 759.7
+     - 21
+     - ``g_node[1].node.g_slice[1].sequencer.op_index[0]``
+     - ``g_node[1].node.g_slice[1].sequencer.next_word[0]``
+   * - mem_wrap
+     - 335.0
+     - 20
+     - ``g_node[1].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[1].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
+   * - glue
+     - 220.1
+     - 29
+     - ``g_node[3].node.ctrl.payload[1]``
+     - ``g_node[3].node.ecc_log.ctrl.entries_returned[1]``
 
 Twelve paths missed the clock in earlier runs and were fixed in the RTL.
 
@@ -543,17 +548,17 @@ Twelve paths missed the clock in earlier runs and were fixed in the RTL.
   The snapshot now loads in every clock and holds no entries, and the log presents the entries from
   its storage in the clock after the read.
 
-A run is repeatable, but the slack of one unit moves by up to about 300 ps when the RTL of another unit
+A run is repeatable, but the slack of one unit moves by up to about 450 ps when the RTL of another unit
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
 unbuffered, or through adders and XOR trees that one run maps into slow chains. A slack within about
-300 ps of zero is therefore not settled by one RTL state, and a change of the constraints redraws
-the netlist in the same way. In the large build this holds for the memory wrapper's ECC decode, the
-framer, the syndrome log and the redundancy analysis in the glue row, the egress, the repair
-controller and the march sequencer. In the small build it holds for the framer, the ring router, the
-repair controller and the syndrome log in the glue row.
+450 ps of zero is therefore not settled by one RTL state, and a change of the constraints redraws
+the netlist in the same way. In the large build this holds for every unit but the injection, the
+merge, the root controller, the node controller, the TAP and the TAP bridge. In the small build it
+holds for the framer, the repair controller, the ring router, the egress, the syndrome log in the glue
+row, the memory wrapper and the injection.
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,630 nets
-over the library's slew limit and 192 over its capacitance limit in the large build (2,803 and 72 in
+Depth counts the cells after the launching register. The netlist before layout also has 8,936 nets
+over the library's slew limit and 221 over its capacitance limit in the large build (2,795 and 66 in
 the small build), all of them left to layout's buffering.
 
 Not yet run
@@ -580,12 +585,11 @@ described with the tools.
 Results after routing
 ~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make pnr`` as one command on 3 cores (the default
-``PNR_CORES``), on the current RTL. It shared the machine with other runs, and the load was not
-recorded. In one build folder it ran synthesis, the layout to ``finish`` with the GDS merge, the
-report, and then the two jobs of equivalence, one after the other. The synthesized netlist is the
-small build's under Results above. The timing figures come from the final report on the extracted
-parasitics.
+The figures below come from one run of ``make pnr PNR_CORES=3`` as one command, on the current RTL.
+It shared the machine with other jobs, at a load of 10 to 23. In one build folder it ran synthesis,
+the layout to ``finish`` with the GDS merge, the report, and then the two jobs of equivalence, one
+after the other. The synthesized netlist is the small build's under Results above. The timing
+figures come from the final report on the extracted parasitics.
 
 .. list-table:: Small build after routing
    :header-rows: 1
@@ -594,31 +598,31 @@ parasitics.
      - value
      - target
    * - instances, fill and tap cells included
-     - 1,414,862
+     - 1,417,272
      - 
    * - cell area, fill excluded
-     - 104,333 um²
+     - 104,534 um²
      - 
    * - utilization
-     - 41.4%
+     - 41.5%
      - 
    * - worst setup slack at ``WC``
-     - +608.35 ps
+     - +813.97 ps
      - no negative slack
    * - worst hold slack at ``WC``
-     - +31.72 ps
+     - +30.42 ps
      - no negative slack
    * - worst setup slack at ``BC``
-     - +1,207.87 ps
+     - +1,349.77 ps
      - no negative slack
    * - worst hold slack at ``BC``
-     - +18.83 ps
+     - +18.62 ps
      - no negative slack
    * - router DRC violations
      - 0
      - 0
    * - unrouted nets
-     - 0 of 546,722
+     - 0 of 548,257
      - 0
    * - ports without a minimum or maximum delay, untimed endpoints
      - 0
@@ -630,18 +634,21 @@ parasitics.
      - proved
      - proved
 
-The five worst setup endpoints at ``WC`` are bits of the write data of the main RAM macros of slot 2
-in nodes 0 to 2, where the array is protected by ECC. The worst of them, bit 33 of a macro of node 0,
-is reached from the input ``func_write_data[345]`` through the encoder, and at ``BC`` the worst setup
-endpoint is bit 34 of a macro of node 1, from ``func_write_data[869]``. The worst endpoint of the
-netlist in synthesis, ``parallel_framer.crc[20]``, is not among the ten worst endpoints of ``clk`` at
-``WC`` after routing, the last of which keeps 715.94 ps. The worst hold endpoint at ``WC`` is
-``scan.step_out[6]`` of node 3, from the input ``scan_out[30]``, and on ``tck`` the worst keeps
-94.00 ps. At ``BC`` the worst hold endpoint is a register of the fail FIFO's second stage in node 1,
-and on ``tck`` it is ``tap_bridge.snapshot[13]`` (+19.41 ps). The tree of ``clk`` has 123,388 sinks.
-After routing its rising edge reaches the registers and macros 337.5 to 594.3 ps after the clock port
-at ``WC`` and 197.5 to 351.4 ps at ``BC``. The reference pin of the core port delays sits at 541.9 to
-565.6 ps at ``WC`` and 318.2 to 332.2 ps at ``BC``, in the upper half of that range.
+Nine of the ten worst setup endpoints of ``clk`` at ``WC`` are bits of the syndrome logs of nodes 3
+and 1 (the count of entries returned by a READ_ECC and the log count). The worst of them,
+``ecc_log.ctrl.entries_returned[1]`` of node 3, is reached from the log's head number through two
+chains of full adders. The tenth is ``repair_ctrl.word_index[2]`` with 845.59 ps. At ``BC`` the worst
+setup endpoint is bit 34 of the write data of a main RAM macro of slot 2 in node 2, where the array is
+protected by ECC, reached from the input ``func_write_data[1499]`` through the encoder. The worst
+endpoint of the netlist in synthesis, ``tap_framer.crc[19]``, is not among the ten worst endpoints of
+``clk`` at ``WC`` after routing. The worst hold endpoint at ``WC`` is ``scan.step_out[1]`` of node 2,
+from the input ``scan_out[17]``, and on ``tck`` the worst keeps 96.40 ps. At ``BC`` the worst hold
+endpoint is a bit of the expected background in the compare of slot 2 in node 3, from the march
+sequencer's background register, and on ``tck`` it is ``tap_bridge.snapshot[16]`` (+19.67 ps). The
+tree of ``clk`` has 123,388 sinks. After routing its rising edge reaches the registers and macros
+339.4 to 546.3 ps after the clock port at ``WC`` and 201.1 to 320.3 ps at ``BC``. The reference pin of
+the core port delays sits at 478.9 to 502.6 ps at ``WC`` and 283.1 to 296.1 ps at ``BC``, in the upper
+half of that range.
 
 .. list-table:: Worst core port paths after routing (ps)
    :header-rows: 1
@@ -650,31 +657,31 @@ at ``WC`` and 197.5 to 351.4 ps at ``BC``. The reference pin of the core port de
      - ``WC``
      - ``BC``
    * - input setup
-     - +608.35
-     - +1,207.87
+     - +860.76
+     - +1,349.77
    * - input hold
-     - +31.72
-     - +34.28
+     - +30.42
+     - +30.90
    * - output setup
-     - +1,032.21
-     - +1,473.52
+     - +1,046.85
+     - +1,472.03
    * - output hold
-     - +100.28
-     - +30.93
+     - +108.15
+     - +34.95
 
-After the clock tree, the setup repair counted 5 endpoints short of setup, all at the write data of
-the slot 2 main RAM macros, the worst at -378.5 ps. That count takes wires a little worse than the
-timing that follows it. The repair resized 6,582 cells, replaced 1,891 buffers by 1,035 new ones and
-rebuilt 637 cones of logic, and left 491.9 ps. The hold repair then found 1,057 endpoints short of
-the hold margin (worst -44.4 ps) and inserted 1,748 hold buffers. After global routing no endpoint
-missed setup, with 495.6 ps to spare before the repair and 549.4 ps after it. 270 endpoints were short
-of the hold margin but none below zero (worst +8.8 ps), and the repair inserted 1,579 more hold
-buffers and resized 448 cells.
+After the clock tree no endpoint was short of setup, with 653.8 ps to spare. The setup repair sizes
+cells for area as well as slack, so it still resized 10,490 cells, replaced 2,219 buffers by 1,184 new
+ones, swapped the pins of 686 cells and rebuilt 814 cones of logic, and left 805.3 ps. The hold repair
+then found 702 endpoints short of the hold margin (worst -15.5 ps) and inserted 1,062 hold buffers.
+After global routing no endpoint missed setup, with 807.5 ps to spare. The setup repair there was
+taken back, because timed in full it ended worse than it began. 150 endpoints were short of the hold
+margin but none below zero (worst +10.9 ps), and the repair inserted 723 more hold buffers and resized
+225 cells.
 
 Both equivalence jobs passed with exit 0. They leave the registers free rather than pairing them one
 to one, do not look for glitches on clocks and resets, and compare the 8 macros at their pins. The
 synthesized netlist was proved against the RTL on 2 threads, with an X of the RTL free to take any
-value and the stages of synthesis as hints, and took 12.2 GB of memory at its peak. The routed
+value and the stages of synthesis as hints, and took 12.1 GB of memory at its peak. The routed
 netlist was proved against the synthesized one with 1.7 GB at its peak. Together they prove the
 routed netlist equal to the RTL.
 
@@ -684,33 +691,34 @@ routed netlist equal to the RTL.
    * - step
      - time
    * - synthesis with its stages and reference
-     - 145
+     - 153
    * - netlist read, floorplan, macros, taps and power grid
-     - 50
+     - 59
    * - global placement
-     - 89
+     - 127
    * - resizing and detailed placement
-     - 60
+     - 103
    * - clock tree and its repair
-     - 134
+     - 235
    * - global routing and its repair
-     - 61
+     - 102
    * - detailed routing
-     - 83
+     - 162
    * - fill and final report
-     - 55
+     - 110
    * - GDS merge
-     - 137
+     - 73
    * - layout in all, steps above from the netlist read on
-     - 746
+     - 1,052
    * - equivalence, synthesized netlist against the RTL
-     - 458
+     - 456
    * - equivalence, routed netlist against the synthesized one
-     - 28
+     - 46
 
-The layout steps above take 669.5 s together. The rest of the layout's time is spent between them, in
-the make rules and the setup of the GDS merge. The time of the whole command was not recorded, and
-its four timed steps take 1,377 s together.
+The layout steps above take 972.1 s together. The rest of the layout's time is spent between them, in
+the make rules and the setup of the GDS merge. The whole command took 28 min 28 s (1,708 s) of wall
+time, 1,707 s of it in its four timed steps, and ``time`` reported 2,267 s of user and 158 s of
+system time.
 
 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
