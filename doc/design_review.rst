@@ -9,7 +9,7 @@ each case.
 A test named alone is a top-level test of the CI list (``make test``). Benches, proofs, the protocol
 models and the long list (``make test-top-long``) are named as such. Every bench and every top-level
 test of the CI list named below passed in the two CI runs that the test plan records, and none of
-them is on the list of known failures. The protocol models (``make model``) and the long list run
+them is on the list of known failures, except where a row says so. The protocol models (``make model``) and the long list run
 outside CI, and each row that names one of them says what is known of it.
 
 First review
@@ -102,7 +102,9 @@ First review
      - After a TAP reset a late response of the old session carries the new session's sequence number.
      - serious
      - Per-port epochs, stale responses dropped at the egress.
-     - ``tap_reset_in_flight``
+     - ``tap_reset_in_flight``. The case is still open for a response in flight through exactly four
+       TAP resets, when the 2-bit epoch has wrapped, which ``tap_reset_epoch_wrap`` shows (a listed
+       known failure).
    * - L5
      - A stopped TAP reader blocks the response channel.
      - serious

@@ -3,7 +3,9 @@ Known issues
 
 These are the missed targets, unmet checks, waivers and runs not made of release 1.0 and the ECC addition, and the
 weaknesses found by probes or by reading, each with its reason. Every feature of the specification is
-built, and none of the issues below corrupts data or hangs the block.
+built. One weakness below, the wrap of the TAP port's epoch, can hand the host an answer of an old TAP
+session and leave the TAP port taking no packet until its next reset. None of the other issues
+corrupts data or hangs the block.
 
 ECC-protected arrays
 --------------------
@@ -30,13 +32,13 @@ Sign-off not complete
 
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
-  The routed block keeps 34.28 ps of input hold and 30.93 ps of output hold at ``BC``, so the chip's
+  The routed block keeps 30.90 ps of input hold and 34.95 ps of output hold at ``BC``, so the chip's
   tree may bring the clock of the launching flops outside at most that much earlier than the reference
   leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
   and that bound has not been checked.
-- The proof of the synthesized netlist against the RTL took 458 s and 12.2 GB of memory in the last
-  ``make pnr``, 219 s and 12.2 GB in the run before, 355 s and 11.9 GB two runs before, and 1,283 s
-  and 12.7 GB three runs before. An earlier run ended with no answer after 4,000 s on a loaded
+- The proof of the synthesized netlist against the RTL took 456 s and 12.1 GB of memory in the last
+  ``make pnr``, 458 s and 12.2 GB in the run before, 219 s and 12.2 GB two runs before, 355 s and
+  11.9 GB three runs before, and 1,283 s and 12.7 GB four runs before. An earlier run ended with no answer after 4,000 s on a loaded
   machine, when its guide through the synthesis stages passed its share of time, memory or disk. We
   did not find which, so the proof can end open again on a busy machine, and ``make pnr`` then fails.
 - After the latest changes to the march sequencer, the egress and the TAP bridge, the long list was
@@ -247,6 +249,33 @@ Tests
 Weaknesses found by reading or by probes
 ----------------------------------------
 
+- The TAP port's 2-bit epoch wraps after four TAP resets, and nothing keeps an epoch from being used
+  again while a response of it is still on its way. A TAP response that stays in the block through
+  exactly four resets then carries the current epoch. Two ways to get there are a FUSE_BOOT from the
+  TAP, and a TAP command held at the injection behind a FUSE_BOOT of the parallel port while a JTAG
+  host reconnects four times. The egress queues the old answer for the new session, where its
+  sequence number can match the host's, and subtracts its reservation from the count that the resets
+  cleared. The count wraps, the TAP framer's next reservation is never granted, and the TAP port takes
+  no packet until another TAP reset. With three or five resets the answer is dropped as stale.
+  ``tap_reset_epoch_wrap`` shows the fault and is a listed known failure. It stops at the egress
+  checker's reservation assertion in its first four-reset case, so its FUSE_BOOT case with four
+  resets runs only with assertions off. The known list names tests only, so a new failure of its
+  three- or five-reset cases would also read as the known failure. The specification says nothing
+  of the wrap, and the mend needs a rule there as well as in the design (for example, no TAP
+  reservation granted while a response of the epoch about to be reused is in flight).
+- The specification says packets take their port's epoch when they are injected into the ring or
+  root controller. The design tags a packet as it leaves the framer, so a TAP command that waits at
+  the injection across a TAP reset is treated as one of the old session, and its answer is dropped
+  as stale.
+- A TAP packet that fails its check in the last clocks before a TAP reset counts in its error
+  counter, but the reset drops its error response in the framer, and neither ``stale_drops`` nor
+  ``reset_drops`` counts it. In a sweep on the small build this happened for a ``trst_n`` falling 3.5
+  to 8.3 ns after the TCK edge that wrote the CRC word, over four clock phases. Earlier falls count the packet in
+  ``reset_drops``, and later ones count its response in ``stale_drops``. The specification promises
+  one error response for each failed packet and counts only the responses a TAP reset finds in the
+  egress buffer or the outbound FIFO, so it does not say what becomes of an error response that the
+  framer still holds.
+
 - A ring command of the parallel port, or a root command of either port other than a SCAN_CAPTURE
   that goes to the park, still holds the scan data behind it while a SCAN_CAPTURE is held or parked.
   Only a TAP ring command is left in its framer, because only on the TAP port does the route word
@@ -255,9 +284,9 @@ Weaknesses found by reading or by probes
   before it uses the design's own CRC function, so it checks when the word is written and not the
   polynomial, which the harness checks against zlib on every packet. It has not been shown to fail on
   a planted fault.
-- Synthesis's estimate of the layout leaves 31.3 ps of the clock in the large build and 47.5 ps in
+- Synthesis's estimate of the layout leaves 19.7 ps of the clock in the large build and 11.2 ps in
   the small build (``make synth-large``, ``make synth-small``), on the ECC decode in both. The small
-  build's layout meets the clock with 608.35 ps at ``WC``, but the large build is not laid out.
+  build's layout meets the clock with 813.97 ps at ``WC``, but the large build is not laid out.
 - The specification gives ``port_in_ready`` as low from the second rising edge of ``clk`` after
   ``rst_n`` falls. The reset synchronizer sets its output asynchronously, so ready falls as soon as
   ``rst_n`` falls, which is within that bound.
@@ -273,8 +302,8 @@ Weaknesses found by reading or by probes
   after a read.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
-  On the current RTL every node controller endpoint has at least 433.4 ps of slack in the large build
-  and 647.4 ps in the small build (``make synth-large``, ``make synth-small``).
+  On the current RTL every node controller endpoint has at least 508.9 ps of slack in the large build
+  and 688.6 ps in the small build (``make synth-large``, ``make synth-small``).
 - The TAP's capture limits (a snapshot at most 12 rising TCK edges old, STATUS zero for at most 32
   edges after a reset ends) were derived by hand, allowing one edge for each synchronizer to settle.
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
