@@ -262,6 +262,14 @@ void ModelBridge::tap_reset_tms(const std::function<void()>& at_release, bool an
   });
 }
 
+void ModelBridge::tap_reset_driven(bool answers_queued) {
+  poll();
+  model_->tap_reset(answers_queued ? static_cast<uint32_t>(outstanding_[kTapPort].size()) : 0u);
+  note_counters(kTapPort, harness.cycle());
+  forget_outstanding(kTapPort, answers_queued);
+  seq_[kTapPort] = 0;
+}
+
 void ModelBridge::forget_outstanding(int port, bool counted) {
   std::deque<Outstanding>& list = outstanding_[port];
   if (!counted) stale_allowance_[port] += list.size();
@@ -325,6 +333,15 @@ void ModelBridge::send_words(const std::vector<uint32_t>& words, int port,
     note_counters(port, feed_key_[port]);
     accept_events(port, events);
   }
+}
+
+void ModelBridge::tap_word_written(uint32_t word, uint64_t cycle) {
+  const uint64_t gap = last_word_[kTapPort] ? cycle - last_word_[kTapPort] : 1;
+  last_word_[kTapPort] = cycle;
+  feed_key_[kTapPort] = cycle;
+  std::vector<IngressEvent> events = feed(kTapPort, word, gap);
+  note_counters(kTapPort, feed_key_[kTapPort]);
+  accept_events(kTapPort, events);
 }
 
 void ModelBridge::idle(int port, uint64_t cycles) {

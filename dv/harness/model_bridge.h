@@ -169,6 +169,8 @@ class ModelBridge {
   void tap_reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr,
                      bool answers_queued = false);
   void tap_reset_tms(const std::function<void()>& at_release = nullptr, bool answers_queued = false);
+  // A TAP reset that the test drove on the pins itself and that has ended, taken by the model now
+  void tap_reset_driven(bool answers_queued = false);
   bool wait_boot(uint64_t max_cycles = 200000);
 
   // SENDING
@@ -184,6 +186,9 @@ class ModelBridge {
   // its Update-DR writes the word
   void send_words(const std::vector<uint32_t>& words, int port = kParallel,
                   const std::function<void()>& before_last_update = nullptr);
+  // A TAP word that the test wrote with a PACKET scan of its own, in the given cycle, given to the
+  // model's framer now
+  void tap_word_written(uint32_t word, uint64_t cycle);
   // The idle limit, checked by the model for a pause of the given length on a port
   void idle(int port, uint64_t cycles);
   // Copies the harness's chain contents into the model, while nothing shifts or waits to
