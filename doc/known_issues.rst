@@ -309,9 +309,6 @@ Weaknesses found by reading or by probes
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.
   A capture can miss a core reset that began up to 12 TCK edges before it, and the word shifted in
   that scan is then lost, as the specification states.
-- A TAP reset that cuts off an error response of the TAP framer while the egress writes it puts the
-  writer into its drop state, which waits for that source's last word. Whether the framer's next
-  response can then be taken for the rest of the dropped one has not been checked.
 - The specification counts run cycles from grant to done. It does not say whether the clocks spent
   STOPPED count, which the sequencer does, or what a WAITING array reads.
 - The fuse words' decode differs between the RTL and the model for three or more bad bits in one word
