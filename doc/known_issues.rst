@@ -150,9 +150,7 @@ Tests
 -----
 
 - Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
-  reason each. ``scan_efficiency_status_reads`` is there for the target above, and
-  ``tap_reset_pin_fetch_whole`` and ``tap_reset_pin_sweep_fetch`` for the stale count of a fetched
-  response below.
+  reason each. ``scan_efficiency_status_reads`` is there for the target above.
 - The model learns which arrays hold power from the READ_STATUS answers that show an array running
   or stopped after an operation, because the specification leaves the clock of a grant to the
   scheduler. A SET_BUDGET that lowers the budget while arrays run can fall between what the model
@@ -285,18 +283,6 @@ Weaknesses found by reading or by probes
 - A TAP reset that cuts off an error response of the TAP framer while the egress writes it puts the
   writer into its drop state, which waits for that source's last word. Whether the framer's next
   response can then be taken for the rest of the dropped one has not been checked.
-- A TAP reset counts a response that the host has fetched whole in the TAP port's ``stale_drops``
-  unless TCK has risen again after the Update-DR that fetched its last word, and a few ns have passed
-  since that edge. With TCK stopped after that Update-DR the response is counted 12 ns and 1 us later
-  (``tap_reset_pin_fetch_whole``), and with TCK running into Run-Test/Idle it is counted when
-  ``trst_n`` falls up to 3.3 ns after that edge, more than 10 ns after the update
-  (``tap_reset_pin_sweep_fetch``). The specification allows the count only for a fetch less than
-  10 ns before ``trst_n`` falls. The host keeps the whole response, so only the count is wrong.
-- A PACKET word written at Update-DR, with TCK then stopped in Update-DR, does not reach the framer
-  until TCK runs again, so a ``trst_n`` in that time drops it with its partial packet, counted in
-  ``reset_drops``. The specification does not say when a written word leaves the crossing while TCK
-  is stopped. The sweeps therefore time ``trst_n`` from the edge into Run-Test/Idle after the update,
-  and ``tap_reset_pin_update_held`` accepts either count for a TCK held in Update-DR.
 - The specification counts run cycles from grant to done. It does not say whether the clocks spent
   STOPPED count, which the sequencer does, or what a WAITING array reads.
 - The fuse words' decode differs between the RTL and the model for three or more bad bits in one word

@@ -17,7 +17,7 @@ constexpr uint64_t kPeriodPs = Harness::kClockPeriodPs;
 constexpr uint64_t kTrstLowPs = 30000;
 constexpr uint64_t kSettle = 3000;           // clocks for a whole answer to reach the TAP side
 constexpr uint64_t kWordInFramer = 200;      // clocks after its Update-DR by which a word has surely left the crossing
-constexpr uint64_t kFetchMarginPs = 10000;   // a response fetched this close before trst_n may still be counted
+constexpr uint64_t kFetchMarginPs = 10000;   // a response removed this close before trst_n may still be counted
 constexpr uint32_t kIdleLimit = 4000;        // TAP command idle limit of the timeout probes, in clocks
 constexpr int kQuietScans = 4;               // idle scans that must find no word after the session's answers
 
@@ -130,7 +130,8 @@ class PinSweep {
     if (kind == Kind::kTimeout) framer.idle(uint64_t{kIdleLimit} + 1);
     framer.reset(true);
     if (!idle_edge) {
-      // Whether a word written at Update-DR crosses while TCK stays stopped there is not specified
+      // The word is written at the rising TCK edge that leaves Update-DR, so a trst_n before it loses the word
+      outcome.need_dropped = true;
     } else if (kind == Kind::kTimeout) {
       // The idle limit counts from the word's arrival at the framer, which follows its update, and the
       // reset reaches the framer a few clocks after trst_n falls
@@ -203,8 +204,12 @@ class PinSweep {
 
     Outcome outcome;
     outcome.need_done = true;
-    outcome.stale_low = take < whole ? 1 : 0;
-    outcome.stale_high = take < whole || since_update_ps < kFetchMarginPs ? 1 : 0;
+    // The last word leaves the outbound FIFO at the rising TCK edge that leaves Update-DR, so with TCK
+    // held in Update-DR the response is still whole in the block. With idle_edge the offset counts from
+    // that edge.
+    const bool cut = take < whole || !idle_edge;
+    outcome.stale_low = cut ? 1 : 0;
+    outcome.stale_high = cut || offset_ps < kFetchMarginPs ? 1 : 0;
     check_counters(name, outcome);
     if (verbose) {
       harness.note(name + ": trst_n " + std::to_string(since_update_ps) + " ps after the update, stale_drops rose by " +
