@@ -144,8 +144,8 @@ CI runs the list ``dv/tests/cases/top_ci.txt`` and ``make test-top-long`` runs
 tests below marked small build have not yet run on the large build. Five tests run on the large build
 alone (``march_c_budget``, ``full_run_bound``, ``repair_rate_top``, ``scan_efficiency`` and
 ``scan_efficiency_status_reads``). On the small build CI runs every other test but
-``scan_longest_chain``, ``scan_count_saturation`` and ``status_error_saturation``, which run past a
-minute each. On the large build CI runs the tests of what only that build has, and the rest of its
+``scan_longest_chain``, ``scan_count_saturation``, ``status_error_saturation`` and the long TAP
+reset sweeps, which run past a minute each. The sweeps have short variants in CI. On the large build CI runs the tests of what only that build has, and the rest of its
 runs are in the long list:
 
 - ``smoke``, ``smoke_every_node`` and ``smoke_root_status`` on 16 nodes and 64 arrays, and
@@ -469,6 +469,43 @@ reset or the clock after, and seeds 2 to 6 each do.
        words of a READ_STATUS answer fetched, and with the answer fetched whole. The TAP port's
        ``stale_drops`` must rise by exactly one for each answer of which a word was dropped. After
        each reset a NOP with sequence 0 is answered and no word of an old answer comes out (L4)
+   * - ``tap_reset_error_pick``, ``tap_reset_error_pick_short``
+     - small build, a NOP with a bad CRC from the TAP, the host stopping after the scan of its CRC word,
+       and ``trst_n`` falling 2 to 23.6 ns after the TCK edge that leaves that Update-DR in steps of
+       1.8 ns, at four phases of ``clk`` (two phases up to 12.8 ns in the short test). After each
+       reset a NOP with sequence 0 and a bad CRC must get one CRC_ERROR response and a good NOP its
+       answer. The TAP counters must equal the model's, with the CRC word either judged or lost with
+       its packet, and ``stale_drops`` may rise by one only when the CRC word was judged
+   * - ``tap_reset_pin_sweep_errors``, ``tap_reset_pin_sweep_timeout``, ``tap_reset_pin_sweep_answers``
+     - small build, ``trst_n`` swept in 1.7 ns steps over 30 clocks (50 for answers) from the edge
+       that writes the last word of a TAP packet, then over windows widened to about 3,200 clocks, each
+       probe at a new phase of ``clk``. The packets fail on CRC, header, sequence, duplicate, address
+       or the idle limit, or ask READ_COUNTERS, ROOT_STATUS, NOP and READ_STATUS. After each reset a
+       failing packet with sequence 0 gets exactly one error response and a good one its answer, the
+       counters show the packet judged or its last word lost, and ``stale_drops`` rises by exactly
+       one for an answer long queued
+   * - ``tap_reset_pin_sweep_fetch``, ``tap_reset_pin_fetch_whole``, ``tap_reset_pin_update_held``
+     - small build, a TAP answer fetched in part or whole and ``trst_n`` swept after the last fetch.
+       A partial fetch counts once, and a whole fetch counts nothing once ``trst_n`` falls 10 ns or
+       more after the edge that removed the last word. With TCK held in Update-DR until the reset the
+       last word is neither written nor removed, so the packet is lost and the answer counts once
+   * - ``tap_reset_pin_sweep_short``
+     - both builds, a few points of the sweeps above (CI runs the small build)
+   * - ``tap_reset_tms_sweep_errors``, ``tap_reset_tms_sweep_timeout``, ``tap_reset_tms_sweep_answers``,
+       ``tap_reset_tms_sweep_short``
+     - small build, TMS resets at 50 MHz TCK from the Pause-DR of the scan that writes a packet's last
+       word or fetches a chosen word of its answer, moved in random steps of 0.6 to 1.8 ns and then
+       in windows out to about 1.3 us, for the same packets as the ``trst_n`` sweeps. The same checks
+       after each reset, with an answer fetched whole counting nothing
+   * - ``tap_reset_tms_sweep_two_ports_errors``, ``tap_reset_tms_sweep_two_ports_answers``
+     - small build, the TMS sweeps while the parallel port sends good requests and packets with bad
+       CRC, sequence, duplicate and address errors. The parallel port's answers and counters equal
+       the model's and its ``stale_drops`` stays zero
+   * - ``tap_reset_epoch_wrap``
+     - small build, a TAP answer held in the block (a FUSE_BOOT from the TAP, or a TAP ROOT_STATUS
+       waiting behind a parallel FUSE_BOOT) through three, four and five TAP resets. No word of the
+       old answer may come out, a NOP with sequence 0 is answered and ``stale_drops`` rises by one
+       (L4). A listed known failure with four resets
    * - ``idle_change_under_way``
      - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
        limit gives the packet up at the same gap from its last word as a limit set beforehand, and a
