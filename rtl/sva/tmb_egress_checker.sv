@@ -9,6 +9,7 @@ module tmb_egress_checker
     localparam int WAITING_BITS = $clog2(BUFFER_WORDS + TAP_FIFO_DEPTH + 2),
     localparam int RESERVE_BITS = COUNT_BITS + 1,
     localparam int SOURCES = 4,
+    localparam int SOURCE_BITS = $clog2(SOURCES),
     localparam int PORTS = 2,
     localparam int SIZE_BITS = 7
 ) (
@@ -33,6 +34,9 @@ module tmb_egress_checker
     input logic  [        PORTS-1:0][  COUNT_BITS-1:0] fifo_count,
     input logic  [        PORTS-1:0]                   start_write,
     input logic  [        PORTS-1:0]                   start_drop,
+    input logic  [        PORTS-1:0]                   writing,
+    input logic  [        PORTS-1:0]                   dropping,
+    input logic  [        PORTS-1:0][ SOURCE_BITS-1:0] write_source,
     input logic  [        PORTS-1:0]                   queue_release,
     input logic  [        PORTS-1:0][RESERVE_BITS-1:0] release_size,
     input logic  [        PORTS-1:0][RESERVE_BITS-1:0] reserved,
@@ -46,6 +50,8 @@ module tmb_egress_checker
 );
 
   // SOURCE HANDSHAKES
+  logic [SOURCES-1:0] source_open;  // first flit taken, last flit not yet
+
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     logic flush;
     logic open;
@@ -72,6 +78,8 @@ module tmb_egress_checker
         source_valid[s] && source_ready[s] |-> (source_flit[s].first == !open)
         && !(source_flit[s].first && source_flit[s].last))
     else $error("tmb_egress: source %0d broke packet framing", s);
+
+    assign source_open[s] = open;
   end
 
   assert property (@(posedge clk) disable iff (rst)
@@ -167,6 +175,44 @@ module tmb_egress_checker
     assert property (@(posedge clk) disable iff (rst)
         open && queue_release[p] |-> fifo_push_data[p] == ~written_crc)
     else $error("tmb_egress: port %0d CRC word does not match the words written", p);
+
+    // WRITER SOURCE
+    // The writer may take a first flit only from the response it picked, while that response is
+    // still offered. The TAP framer withdraws a response at a flush unless its route word is gone,
+    // so a flush ends the offer of a picked framer response.
+    logic take_first;
+    logic offered;
+
+    always_comb begin
+      take_first = 1'b0;
+      for (int s = 0; s < SOURCES; s++) begin
+        take_first |= source_valid[s] && source_ready[s] && source_flit[s].first
+            && (source_flit[s].port == p);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        offered <= 1'b0;
+      end else if (start_write[p] || start_drop[p]) begin
+        offered <= 1'b1;
+      end else if (take_first || !source_valid[write_source[p]]
+          || (port_flush[p] && (write_source[p] == SOURCE_BITS'(SOURCES - 1)))) begin
+        offered <= 1'b0;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (rst) take_first |-> offered)
+    else $error("tmb_egress: port %0d writer took the first flit of a response it did not pick", p);
+
+    assert property (@(posedge clk) disable iff (rst)
+        writing[p] || dropping[p] |-> source_open[write_source[p]] || offered)
+    else
+      $error(
+          "tmb_egress: port %0d writer waits on source %0d, which has no response in progress",
+          p,
+          write_source[p]
+      );
 
     // COVERAGE
     cover property (@(posedge clk) disable iff (rst) reserve_request[p] && !reserve_grant[p]);
@@ -322,6 +368,9 @@ bind tmb_egress tmb_egress_checker #(
     .fifo_count       (fifo_count),
     .start_write      (start_write),
     .start_drop       (start_drop),
+    .writing          ({state[1] == WRITE_BODY, state[0] == WRITE_BODY}),
+    .dropping         ({state[1] == WRITE_DROP, state[0] == WRITE_DROP}),
+    .write_source     ({g_port[1].source, g_port[0].source}),
     .queue_release    (queue_release),
     .release_size     (release_size),
     .reserved         (reserved),

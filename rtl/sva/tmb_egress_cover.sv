@@ -1,14 +1,19 @@
-// Cover points of tmb_egress: every status code in a response taken from any source.
+// Cover points of tmb_egress: every status code in a response, and TAP resets in a response body.
 module tmb_egress_cover
   import tmb_pkg::*;
 #(
-    parameter int SOURCES = 4
+    parameter  int SOURCES     = 4,
+    localparam int SOURCE_BITS = $clog2(SOURCES)
 ) (
-    input logic                clk,
-    input logic                rst,
-    input logic  [SOURCES-1:0] source_valid,
-    input logic  [SOURCES-1:0] source_ready,
-    input flit_t [SOURCES-1:0] source_flit
+    input logic                    clk,
+    input logic                    rst,
+    input logic  [    SOURCES-1:0] source_valid,
+    input logic  [    SOURCES-1:0] source_ready,
+    input flit_t [    SOURCES-1:0] source_flit,
+    input logic                    tap_flush,
+    input logic                    tap_writing,
+    input logic                    tap_dropping,
+    input logic  [SOURCE_BITS-1:0] tap_source
 );
 
   localparam int STATUS_CODES = 14;
@@ -44,6 +49,26 @@ module tmb_egress_cover
     cover property (@(posedge clk) disable iff (rst) seen != '0);
   end
 
+  // TAP RESETS IN A RESPONSE BODY
+  // Sources 0 and 1 are the ring and the root, and the last source is the TAP framer
+  localparam int FRAMER = SOURCES - 1;
+
+  logic framer_flushed;
+  logic ring_flushed;
+
+  assign framer_flushed = tap_flush && tap_writing && (tap_source == SOURCE_BITS'(FRAMER));
+  assign ring_flushed   = tap_flush && tap_writing && (tap_source <= SOURCE_BITS'(1));
+
+  cp_flush_framer_route :
+  cover property (@(posedge clk) disable iff (rst) framer_flushed && !command_next[FRAMER]);
+
+  cp_drop_framer_command :
+  cover property (@(posedge clk) disable iff (rst)
+      tap_dropping && (tap_source == SOURCE_BITS'(FRAMER)) && take[FRAMER]);
+
+  cp_flush_ring_response :
+  cover property (@(posedge clk) disable iff (rst) ring_flushed);
+
 endmodule
 
 bind tmb_egress tmb_egress_cover #(
@@ -53,5 +78,9 @@ bind tmb_egress tmb_egress_cover #(
     .rst         (rst),
     .source_valid(source_valid),
     .source_ready(source_ready),
-    .source_flit (source_flit)
+    .source_flit (source_flit),
+    .tap_flush   (port_flush[PORT_TAP]),
+    .tap_writing (state[PORT_TAP] == WRITE_BODY),
+    .tap_dropping(state[PORT_TAP] == WRITE_DROP),
+    .tap_source  (g_port[PORT_TAP].source)
 );
