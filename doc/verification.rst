@@ -689,7 +689,9 @@ must catch it. Rows were drawn in three sets, the second across the redundancy a
 fuse port, scan unit, ring router, wrapper and fail capture, and each set was committed before its
 first run. The third set (M53 to M60) covers only the lines that the ECC addition added or changed.
 It was drawn with ``MUTANT_SINCE`` set to the last commit before that addition and ``MUTANT_EXCLUDE``
-leaving out the read snapshot of the syndrome log, whose lines may still change.
+leaving out the read snapshot of the syndrome log, whose lines may still change. M61 was not drawn.
+It puts back the egress writer's old flush branch, which sent the writer to its drop state for a TAP
+framer error response that the framer had already withdrawn.
 
 The drawer leaves out generate loop headers and elaboration checks (a condition followed within two
 lines by ``$error`` or ``$fatal``). Their mutants index past an array or raise the check, so they never
@@ -934,6 +936,10 @@ its outcome and processor time, and the number killed, proved equivalent, waived
      - node
      - ``top:small:ecc_log_overflow:1``
      - killed, no placement of the ECC events, writes and commands explains the response to READ_ECC
+   * - M61
+     - root
+     - ``top:small:tap_reset_error_pick_short:1``
+     - killed, checker: tmb_egress: port 1 writer waits on source 3, which has no response in progress
    * - M55
      - node
      - ``top:small:ecc_write_read_next_clock:1``
@@ -959,6 +965,10 @@ its outcome and processor time, and the number killed, proved equivalent, waived
      - node
      - ``top:small:ecc_log_overflow:1``
      - killed, no placement of the ECC events, writes and commands explains the response to READ_ECC
+   * - M61
+     - root
+     - ``top:small:tap_reset_error_pick_short:1``
+     - killed, checker: tmb_egress: port 1 writer waits on source 3, which has no response in progress
 
 - Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
   anything reads it.
@@ -1195,6 +1205,8 @@ We cover these points:
   diagnosis and production mode, and a full fail FIFO in each mode.
 - A spare row and a spare column in use, a breakpoint on a remapped row.
 - Each reset in each framer state, and an access in the first cycle after each reset.
+- A TAP reset while the egress writes a response body: a TAP framer response before its route word is
+  taken and after it, and a ring or root response.
 - Every ECC command accepted, also during a run, and every refusal of an ECC command or an ECC-view
   START with its cause.
 - Corrected and uncorrectable code words in each code word from functional and test reads, a spare
@@ -1211,7 +1223,7 @@ simulation with the checkers carries them and no synthesis list reads them. Wher
 "every", the points come from generate loops indexed by the specification's own code (opcode, status
 code, array state, stop cause, address order, background, operation kind), so a point name such as
 ``tmb_framer_cover.g_port[1].g_opcode[17].g_known.cp_accepted`` reads as START accepted on the TAP
-port. ``dv/coverage/cover_points.txt`` lists all 295 points with their item, and
+port. ``dv/coverage/cover_points.txt`` lists all 298 points with their item, and
 ``make coverage-report`` checks each of them in the builds that elaborate it.
 
 .. list-table:: Cover modules
@@ -1229,8 +1241,9 @@ port. ``dv/coverage/cover_points.txt`` lists all 295 points with their item, and
        resets in each framer state, the first word after each reset
    * - ``tmb_egress_cover``
      - ``tmb_egress``
-     - 14
-     - every status code in a response, from any source
+     - 17
+     - every status code in a response, from any source, and a TAP reset while a response body is
+       written, from the TAP framer before and after its route word and from the ring or root
    * - ``tmb_merge_cover``
      - ``tmb_merge``
      - 5
