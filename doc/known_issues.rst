@@ -152,7 +152,24 @@ Tests
 -----
 
 - Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
-  reason each. ``scan_efficiency_status_reads`` is there for the target above.
+  reason each. ``scan_efficiency_status_reads`` is there for the target above, and
+  ``tap_reset_epoch_wrap`` for the epoch wrap below. The runner prints an unexpected pass as
+  ``XPASS`` in the test log, but ``make test`` does not fail on it, so a mended known failure is
+  seen only in that log.
+- ``make sim-checkers-ci`` runs every small-build line of the CI list and has no list of known
+  failures, so it fails on ``tap_reset_epoch_wrap``.
+- The model bridge widens its allowance for the TAP port's ``stale_drops`` after every TAP reset that
+  the test does not declare as counted, and only a core reset narrows it again. Later READ_COUNTERS
+  checks of a test with many such resets are therefore looser. The TAP reset sweeps check the rise
+  at each reset themselves.
+- The CI form of the sweep across the pick of a TAP framer error response
+  (``tap_reset_error_pick_short``) has two phases and steps up to 12.8 ns. On the RTL before the
+  mend of that fault, seed 1 hits it at one of those phases only. The full sweep, four phases up to
+  23.6 ns, runs in the long list.
+- A TMS reset cannot come sooner than 60 ns after an Update-DR, and by then every answer but a
+  timeout's error response has been picked by the egress. Only the ``trst_n`` sweeps reach the
+  clocks of the pick. No CI test resets the TAP while the egress writes the body of a ring or root
+  response (the known miss ``cp_flush_ring_response``).
 - The model learns which arrays hold power from the READ_STATUS answers that show an array running
   or stopped after an operation, because the specification leaves the clock of a grant to the
   scheduler. A SET_BUDGET that lowers the budget while arrays run can fall between what the model
