@@ -157,7 +157,9 @@ Tests
   ``XPASS`` in the test log, but ``make test`` does not fail on it, so a mended known failure is
   seen only in that log.
 - ``make sim-checkers-ci`` runs every small-build line of the CI list and has no list of known
-  failures, so it fails on ``tap_reset_epoch_wrap``.
+  failures, so it would fail on ``tap_reset_epoch_wrap``. Its recorded run was made before that test
+  and the TAP reset sweeps joined the CI list, and the sweeps' CI forms ran after it with
+  ``make sim-checkers``.
 - The model bridge widens its allowance for the TAP port's ``stale_drops`` after every TAP reset that
   the test does not declare as counted, and only a core reset narrows it again. Later READ_COUNTERS
   checks of a test with many such resets are therefore looser. The TAP reset sweeps check the rise
