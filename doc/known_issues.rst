@@ -170,8 +170,8 @@ Tests
   23.6 ns, runs in the long list.
 - A TMS reset cannot come sooner than 60 ns after an Update-DR, and by then every answer but a
   timeout's error response has been picked by the egress. Only the ``trst_n`` sweeps reach the
-  clocks of the pick. No CI test resets the TAP while the egress writes the body of a ring or root
-  response (the known miss ``cp_flush_ring_response``).
+  clocks of the pick. A TAP reset while the egress writes the body of a ring or root response
+  (``cp_flush_ring_response``) was hit once in the last CI run.
 - The model learns which arrays hold power from the READ_STATUS answers that show an array running
   or stopped after an operation, because the specification leaves the clock of a grant to the
   scheduler. A SET_BUDGET that lowers the budget while arrays run can fall between what the model
