@@ -399,8 +399,10 @@ the rest of both failed proofs. With fewer jobs beside them, these two proofs to
 wall time in earlier runs. After that run ``power_sched:reach`` moved from yices to boolector, and
 the table gives its own run (``make formal-power_sched.reach``), not the one in the list.
 
-The long list's figures come from one run of ``make formal-long FORMAL_JOBS=3`` on the current RTL
-with the ECC arrays. It shared an 8-core machine with a layout run on three other cores, at a load of
+The long list's figures come from one run of ``make formal-long FORMAL_JOBS=3`` on the RTL with the
+ECC arrays, before the latest changes to the march sequencer, the egress and the TAP bridge, which
+leave the ring router, the merge table and the framer alone. The four proofs of the asynchronous
+FIFO ran again after the changes to the TAP bridge and passed. It shared an 8-core machine with a layout run on three other cores, at a load of
 at most about 7, so every proof had a core of its own and its wall time is its processor time within
 a second. All 9 proofs passed, in 1,791 s of wall time and 1,795 s of processor time summed over the
 proofs, and about 12 minutes passed from the start of the first proof to the end of the last.

@@ -41,11 +41,12 @@ Sign-off not complete
   11.9 GB three runs before, and 1,283 s and 12.7 GB four runs before. An earlier run ended with no answer after 4,000 s on a loaded
   machine, when its guide through the synthesis stages passed its share of time, memory or disk. We
   did not find which, so the proof can end open again on a busy machine, and ``make pnr`` then fails.
-- After the latest changes to the march sequencer, the egress and the TAP bridge, the long list was
-  not run whole (57 of its runs and its four target tests passed), and ``make coverage-long``,
-  ``make test-framer-long``, ``make test-ra-long``, ``make model`` and the five long proofs outside the
-  asynchronous FIFO were not run again. Their units and protocols are unchanged, and their figures are
-  those of the RTL before the change.
+- After the latest changes to the march sequencer, the egress and the TAP bridge, ``make
+  coverage-long``, ``make test-framer-long``, ``make test-ra-long``, ``make model`` and the
+  ``make formal-long`` proofs were not run again. Their figures are those of the RTL before the
+  changes. The framers, the redundancy search and the protocols are unchanged, and the four proofs
+  of the asynchronous FIFO ran after the changes to the TAP bridge but before the egress's flush
+  mend, which leaves the FIFO alone.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
 - The team simulator's run of the large build's CI list with every bound checker was made before the

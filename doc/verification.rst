@@ -656,12 +656,13 @@ proved equal to it module by module and give the same synthesis results.
      - 99.88% of the exhaustive solver, and all 1,314 solver-repairable maps of 2,000 open maps
      - ``make test-ra-long``
 
-The last ``make test-top-long`` on plain builds, on the ECC RTL with every test of the final lists,
-passed 149 runs with one known failure (``scan_efficiency_status_reads``) in 34 minutes 18 s on 8
-cores and about 12,500 s of processor time. The model's CLEAR_ECC rule was made exact after that run,
-and the ECC tests were run again on both builds. The run of the long list inside ``make
-coverage-long``, on the coverage builds, passed 147 runs with the same known failure, and the figures
-of the table above that come from ``make test-top-long`` were the same in both runs.
+The last ``make test-top-long`` on plain builds, on the current RTL and tests with ``TOP_JOBS=5`` on
+a machine shared with other runs, passed 173 runs with one known failure
+(``scan_efficiency_status_reads``) in 99 minutes 52 s and about 22,000 s of processor time. The
+figures of the table above that come from it are the same as in the run before the TAP reset sweeps
+joined the list. The last run of the long list inside ``make coverage-long``, on the coverage builds,
+was made on the ECC RTL before the latest changes to the march sequencer, the egress and the TAP
+bridge, and passed 147 runs with the same known failure.
 
 Formal proofs
 -------------
@@ -1019,7 +1020,7 @@ bench therefore links ``dv/sim/assert_control.cpp``, which the linker places in 
 runtime's query (its ``--wrap`` option) and which keeps each answer until a call that can change the
 controls. Run by hand side by side on the small coverage model, ``seq_after_reset`` took 54 s of
 processor time without it and 29 to 32 s with it. The mutant runs show that the checkers still fire,
-since 21 of the 39 rows killed in CI are killed by a checker's assertion.
+since 27 of the 48 rows killed in CI are killed by a checker's assertion.
 
 The longer runs stay outside CI:
 
@@ -1094,7 +1095,9 @@ Sign-off simulation
 
 These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
 team's simulator with every bound checker, passed all 112 runs of the small build's CI list on the
-current RTL (``make sim-checkers-ci``), with no assertion message in the log. The large build's former
+current RTL (``make sim-checkers-ci``), with no assertion message in the log. The list then gained the
+TAP reset sweeps, whose four passing CI forms ran in the same way (``make sim-checkers``), and
+``tap_reset_epoch_wrap``, a known failure that has not run there. The large build's former
 CI list passed in the same way once, before the ECC addition.
 
 The small build's synthesized netlist, the one that was laid out, passes ``smoke``, ``diag_full_rate``
