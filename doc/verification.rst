@@ -1031,11 +1031,12 @@ The longer runs stay outside CI:
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
 The last run of ``.ci/run``, on a clean clone of the current RTL and tests with an empty home folder,
-shared the machine's 8 cores with one simulation job for its first 17 minutes. It took 24 minutes 13 s
-against half an hour, and its stages' processor time adds up to 8,282 s against 9,000 s. The 2-core column comes from the run pinned to 2
-cores (``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. The ECC tests, the new
-slice shapes and mutant rows M53 to M60 added about 900 s of processor time to the test and mutant
-stages since, and the 2-core run has not been repeated.
+shared the machine's 8 cores with the last runs of the long list for its first 12 minutes. It took
+25 minutes 9 s against half an hour, and its stages' processor time adds up to 9,014 s against
+9,000 s, a miss that the known issues list. The 2-core column comes from the run pinned to 2 cores
+(``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. The ECC tests, the new slice
+shapes, the TAP reset sweeps and mutant rows M53 to M61 added about 1,100 s of processor time to the
+test and mutant stages since, and the 2-core run has not been repeated.
 
 .. list-table:: CI stages, wall and processor seconds
    :header-rows: 1
@@ -1048,45 +1049,46 @@ stages since, and the 2-core run has not been repeated.
      - 2 cores before the ECC addition, processor
    * - lint
      - pass
-     - 135
-     - 79
+     - 219
+     - 91
      - 66
      - 86
    * - elab
      - pass
-     - 4
+     - 5
      - 2
      - 4
      - 4
    * - test
-     - pass, 5,645 checks
-     - 992
-     - 6,246
+     - pass, 5,649 checks
+     - 1,030
+     - 6,506
      - 3,655
      - 6,688
    * - coverage-report
-     - pass, small build 98.09% of lines, 97.69% of branches, 291 of 294 cover points and 3 known misses
-     - 13
+     - pass, small build 98.54% of lines, 98.05% of branches, 294 of 297 cover points and 3 known misses
+     - 12
      - 12
      - 16
      - 17
    * - formal
      - pass, 29 proofs
-     - 539
-     - 340
+     - 540
+     - 334
      - 244
      - 478
    * - mutants
-     - pass, 53 rows: 47 killed, 4 proved equivalent, 2 waived
-     - 461
-     - 1,602
+     - pass, 54 rows: 48 killed, 4 proved equivalent, 2 waived
+     - 480
+     - 2,069
      - 821
      - 1,555
 
 On 8 cores lint, elab and the proofs run one after another beside the tests, so their wall times
-overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,360 s
-of processor time and the slice bench 985 s. The longest top-level test, ``ecc_view_march_c`` on the
-large build, ran 266 s of its 3,600 s limit, and the longest proof (``power_sched:reach``) 88 s. Before the ECC addition the top-level tests took
+overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,609 s
+of processor time and the slice bench 962 s. The longest top-level test, ``ecc_view_march_c`` on the
+large build, ran 236 s of its 3,600 s limit, and the longest proof (``power_sched:reach``) 71 s.
+Mutant M61 alone took 346 s, because its copy of the egress rebuilds most of the small harness. Before the ECC addition the top-level tests took
 4,870 s on 2 cores, and an earlier 2-core run, before the assertion-control answers were kept and the
 mutants reused the test stage's builds, took 104 minutes 20 s and 11,723 s of processor time.
 
@@ -1166,7 +1168,7 @@ be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the
 and the reason, and is then printed as a known miss.
 
 The small build's figures below come from ``make coverage-report`` on the data of ``make test
-COVERAGE=1`` in the last run of ``.ci/run`` on the current RTL (5,645 checks passed). The large
+COVERAGE=1`` in the last run of ``.ci/run`` on the current RTL (5,649 checks passed). The large
 build's come from ``make coverage-long`` on the RTL before the latest changes to the march sequencer,
 the egress and the TAP bridge, and have not been measured since. Its test stage and long list ran
 before the stimuli added for the ECC cover points, so ``ecc_inject``, ``ecc_refusals``,
@@ -1182,9 +1184,9 @@ coverage build, their data replacing that of their first runs, and the report wa
      - cover points hit
      - known misses
    * - small
-     - 98.09% (871 of 888)
-     - 97.69% (1,605 of 1,643)
-     - 291 of 294
+     - 98.54% (875 of 888)
+     - 98.05% (1,613 of 1,645)
+     - 294 of 297
      - 3
    * - large
      - 98.17% (860 of 876)
