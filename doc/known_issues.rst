@@ -16,9 +16,9 @@ The ECC addition is built as the specification states, and these points are open
   minutes 6 s against 90 minutes. The ECC tests, slice shapes, TAP reset sweeps and mutant rows added
   about 1,100 s of processor time since, so the 2-core run may now pass its limit.
 - The last ``.ci/run`` on 8 cores took 9,014 s of processor time against the 9,000 s that the README
-  sets, its first 12 minutes on a machine shared with the long list. The CI forms of the TAP reset
-  sweeps (about 200 s with coverage) and mutant M61 (346 s, most of it to rebuild the small harness)
-  are the latest additions.
+  sets, its first 12 minutes on a machine shared with the long list. The latest additions are the CI
+  forms of the TAP reset sweeps with the epoch wrap test (244 s with coverage) and mutant M61 (346 s,
+  most of it to rebuild the small harness).
 - The model's event placement around a command is looser than the specification in two corners.
   An event placed before a command may be counted as late as the clock before its response, one clock
   later than an event the specification keeps and counts after a CLEAR_ECC decoded in that clock. And
