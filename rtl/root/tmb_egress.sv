@@ -12,6 +12,7 @@ module tmb_egress
     input logic                       rst,
     input logic                       tap_reset,
     input logic [1:0][EPOCH_BITS-1:0] port_epoch,
+    input logic                       tap_epoch_wait,
 
     // RESPONSE SOURCES
     tmb_stream_if.sink merge_response,
@@ -31,6 +32,10 @@ module tmb_egress
     // TAP CROSSING
     input logic [TAP_FIFO_BITS-1:0] tap_fifo_words,
     input logic [TAP_FIFO_BITS-1:0] tap_fifo_answers,
+
+    // TAP RESPONSES RETIRED, for the epoch's count of responses owed
+    output logic   tap_retire_valid,
+    output epoch_t tap_retire_epoch,
 
     // STATUS
     output logic [1:0][COUNTER_BITS-1:0] stale_drops,
@@ -89,6 +94,13 @@ module tmb_egress
 
   assign port_flush[PORT_PARALLEL] = 1'b0;
   assign port_flush[PORT_TAP] = tap_reset;
+
+  // While the TAP port waits for an earlier session's responses that carry its current epoch, it
+  // has no packet of its own on the way, so every ring or root response for it is stale
+  logic [PORTS-1:0] port_wait;
+
+  assign port_wait[PORT_PARALLEL] = 1'b0;
+  assign port_wait[PORT_TAP] = tap_epoch_wait;
 
   assign reserve_request = {tap_reserve.request, parallel_reserve.request};
   assign reserve_words = {tap_reserve.words, parallel_reserve.words};
@@ -157,7 +169,7 @@ module tmb_egress
 
     // A framer's own error responses belong to its current session, because a port reset empties
     // the framer, so only ring and root responses are checked against the epoch.
-    assign pick_stale = (source_flit[pick].epoch != port_epoch[p])
+    assign pick_stale = ((source_flit[pick].epoch != port_epoch[p]) || port_wait[p])
         && (pick != SOURCE_PARALLEL) && (pick != SOURCE_TAP);
     assign flit = source_flit[source];
     assign flit_valid = source_valid[source];
@@ -421,6 +433,21 @@ module tmb_egress
           open_answers <= open_answers + COUNT_BITS'(start_write[p])
               - COUNT_BITS'(out_valid[p] && out_ready[p] && out_last);
         end
+      end
+
+      // Every ring or root response picked, written or dropped, is retired from the count of
+      // responses owed to its epoch
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          tap_retire_valid <= 1'b0;
+        end else begin
+          tap_retire_valid <= (start_write[p] || start_drop[p])
+              && (pick != SOURCE_PARALLEL) && (pick != SOURCE_TAP);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        tap_retire_epoch <= source_flit[pick].epoch;
       end
 
       // Every response with a word still held here or in the crossing is cut off by the flush,

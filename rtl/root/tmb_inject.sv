@@ -31,8 +31,13 @@ module tmb_inject
     output logic   [NODE_MASK_BITS-1:0] alloc_mask,
     input  logic                        ring_answered,
 
+    // TAP RESPONSES RETIRED BY THE EGRESS
+    input logic   tap_retire_valid,
+    input epoch_t tap_retire_epoch,
+
     // STATUS
     output logic [1:0][EPOCH_BITS-1:0] port_epoch,
+    output logic                       tap_epoch_wait,
     output logic                       scan_quiet
 );
 
@@ -72,17 +77,22 @@ module tmb_inject
   assign return_last = return_flit.last;
 
   // EPOCHS
+  // The parallel port is reset only with the whole block, so its epoch stays zero. The TAP port
+  // takes no packet while responses of an earlier session still carry its current epoch.
   epoch_t tap_epoch;
+  logic   tap_tag;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tap_epoch <= '0;
-    end else if (tap_reset) begin
-      tap_epoch <= tap_epoch + 1'b1;
-    end
-  end
+  tmb_tap_epoch tap_epochs (
+      .clk         (clk),
+      .rst         (rst),
+      .tap_reset   (tap_reset),
+      .tag_valid   (tap_tag),
+      .retire_valid(tap_retire_valid),
+      .retire_epoch(tap_retire_epoch),
+      .tap_epoch   (tap_epoch),
+      .epoch_wait  (tap_epoch_wait)
+  );
 
-  // The parallel port is reset only with the whole block, so its epoch stays zero.
   assign port_epoch[PORT_PARALLEL] = '0;
   assign port_epoch[PORT_TAP] = tap_epoch;
 
@@ -105,7 +115,7 @@ module tmb_inject
   logic   select_open;
 
   // A held port's head is left in its framer, so the other port's packets are not queued behind it
-  assign tap_open = tap_valid && !tap_hold;
+  assign tap_open = tap_valid && !tap_hold && !tap_epoch_wait;
   assign parallel_open = parallel_valid && !parallel_hold;
 
   always_comb begin
@@ -127,6 +137,7 @@ module tmb_inject
   assign in_accept = in_valid && a_space && select_open;
   assign parallel_ready = a_space && select_open && (select_port == PORT_PARALLEL);
   assign tap_ready = a_space && select_open && (select_port == PORT_TAP);
+  assign tap_tag = tap_valid && tap_ready && tap_flit.first;
 
   always_comb begin
     in_tagged = in_flit;

@@ -198,27 +198,33 @@ module tmb_top
   logic   [NODE_MASK_BITS-1:0]                 alloc_mask;
   logic                                        ring_answered;
   logic   [               1:0][EPOCH_BITS-1:0] port_epoch;
+  logic                                        tap_epoch_wait;
+  logic                                        tap_retire_valid;
+  epoch_t                                      tap_retire_epoch;
   logic                                        scan_quiet;
 
   tmb_inject inject (
-      .clk            (clk),
-      .rst            (rst),
-      .tap_reset      (tap_reset),
-      .framer_parallel(parallel_packets),
-      .framer_tap     (tap_packets),
-      .root_command   (root_commands),
-      .root_busy      (root_busy),
-      .ring_command   (ring_command[0]),
-      .ring_return    (ring_command[NODES]),
-      .alloc_valid    (alloc_valid),
-      .alloc_ready    (alloc_ready),
-      .alloc_port     (alloc_port),
-      .alloc_epoch    (alloc_epoch),
-      .alloc_seq      (alloc_seq),
-      .alloc_mask     (alloc_mask),
-      .ring_answered  (ring_answered),
-      .port_epoch     (port_epoch),
-      .scan_quiet     (scan_quiet)
+      .clk             (clk),
+      .rst             (rst),
+      .tap_reset       (tap_reset),
+      .framer_parallel (parallel_packets),
+      .framer_tap      (tap_packets),
+      .root_command    (root_commands),
+      .root_busy       (root_busy),
+      .ring_command    (ring_command[0]),
+      .ring_return     (ring_command[NODES]),
+      .alloc_valid     (alloc_valid),
+      .alloc_ready     (alloc_ready),
+      .alloc_port      (alloc_port),
+      .alloc_epoch     (alloc_epoch),
+      .alloc_seq       (alloc_seq),
+      .alloc_mask      (alloc_mask),
+      .ring_answered   (ring_answered),
+      .tap_retire_valid(tap_retire_valid),
+      .tap_retire_epoch(tap_retire_epoch),
+      .port_epoch      (port_epoch),
+      .tap_epoch_wait  (tap_epoch_wait),
+      .scan_quiet      (scan_quiet)
   );
 
   // NODES
@@ -432,6 +438,7 @@ module tmb_top
       .rst              (rst),
       .tap_reset        (tap_reset),
       .port_epoch       (port_epoch),
+      .tap_epoch_wait   (tap_epoch_wait),
       .merge_response   (merged_responses),
       .root_response    (root_responses),
       .parallel_error   (parallel_errors),
@@ -443,6 +450,8 @@ module tmb_top
       .tap_out_last     (tap_response_last),
       .tap_fifo_words   (tap_outbound_words),
       .tap_fifo_answers (tap_outbound_answers),
+      .tap_retire_valid (tap_retire_valid),
+      .tap_retire_epoch (tap_retire_epoch),
       .stale_drops      (stale_drops),
       .tap_words_waiting(tap_words_waiting)
   );

@@ -14,10 +14,10 @@ ROOT_TESTS := small:1 small:2 small:3 large:1 large:2 large:3
 
 # The injection arbiter between framer, root and ring models, on the small build only, because
 # nothing in it depends on the build but the node count.
-INJECT_FILES := -f rtl/pkg_small.f -f rtl/if/if.f rtl/root/tmb_inject.sv \
-	rtl/sva/tmb_inject_checker.sv dv/tb/root/tb_inject.sv
-INJECT_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/small/*.sv rtl/if/*.sv rtl/root/tmb_inject.sv \
-	rtl/sva/tmb_inject_checker.sv rtl/*.f dv/tb/root/tb_inject.sv) $(COVERAGE_DEPS)
+INJECT_FILES := -f rtl/pkg_small.f -f rtl/if/if.f rtl/root/tmb_tap_epoch.sv rtl/root/tmb_inject.sv \
+	rtl/sva/tmb_tap_epoch_checker.sv rtl/sva/tmb_inject_checker.sv dv/tb/root/tb_inject.sv
+INJECT_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/small/*.sv rtl/if/*.sv rtl/root/tmb_tap_epoch.sv \
+	rtl/root/tmb_inject.sv rtl/sva/tmb_tap_epoch_checker.sv rtl/sva/tmb_inject_checker.sv rtl/*.f dv/tb/root/tb_inject.sv) $(COVERAGE_DEPS)
 INJECT_SEEDS := 1 2 3 4
 
 # Runs every test with the binaries under $(1), passing $(2) as extra arguments.

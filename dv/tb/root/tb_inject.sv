@@ -45,6 +45,7 @@ module tb_inject;
   logic [NODE_MASK_BITS-1:0] alloc_mask;
   logic ring_answered;
   logic [1:0][EPOCH_BITS-1:0] port_epoch;
+  logic tap_epoch_wait;
   logic scan_quiet;
 
   tmb_inject #(
@@ -65,9 +66,12 @@ module tb_inject;
       .alloc_epoch    (alloc_epoch),
       .alloc_seq      (alloc_seq),
       .alloc_mask     (alloc_mask),
-      .ring_answered  (ring_answered),
-      .port_epoch     (port_epoch),
-      .scan_quiet     (scan_quiet)
+      .ring_answered   (ring_answered),
+      .tap_retire_valid(1'b0),  // the bench never resets the TAP port, so its epoch stays put
+      .tap_retire_epoch('0),
+      .port_epoch      (port_epoch),
+      .tap_epoch_wait  (tap_epoch_wait),
+      .scan_quiet      (scan_quiet)
   );
 
   assign alloc_ready = 1'b1;
