@@ -612,7 +612,8 @@ response, and the ring never waits on a slow or stopped reader. A reader that st
 its own port's input.
 
 Each port has a 2-bit epoch, advanced by each reset of that port alone (the TAP reset). Packets are
-tagged with their port's epoch when they are injected into the ring or root controller, and responses
+tagged with their port's epoch as they leave their framer, so a TAP packet that waits at the injection
+across a TAP reset still runs, and its response is dropped and counted in ``stale_drops``. Responses
 whose epoch is no longer current are dropped at the egress and counted in ``stale_drops``.
 
 The TAP reset also drops every response queued for the TAP, in the egress buffer or in the outbound

@@ -287,10 +287,6 @@ Weaknesses found by reading or by probes
   three- or five-reset cases would also read as the known failure. The specification says nothing
   of the wrap, and the mend needs a rule there as well as in the design (for example, no TAP
   reservation granted while a response of the epoch about to be reused is in flight).
-- The specification says packets take their port's epoch when they are injected into the ring or
-  root controller. The design tags a packet as it leaves the framer, so a TAP command that waits at
-  the injection across a TAP reset is treated as one of the old session, and its answer is dropped
-  as stale.
 - A TAP packet that fails its check in the last clocks before a TAP reset counts in its error
   counter, but the reset drops its error response in the framer, and neither ``stale_drops`` nor
   ``reset_drops`` counts it. In a sweep on the small build this happened for a ``trst_n`` falling 3.5
