@@ -616,6 +616,16 @@ tagged with their port's epoch as they leave their framer, so a TAP packet that 
 across a TAP reset still runs, and its response is dropped and counted in ``stale_drops``. Responses
 whose epoch is no longer current are dropped at the egress and counted in ``stale_drops``.
 
+Every fourth TAP reset brings the epoch back to a value it had before. When a TAP reset makes the epoch
+a value that a response still on its way carries (the response to a TAP packet that left its framer
+four, eight or more TAP resets earlier), the TAP port waits until every such response has reached the
+egress. While it waits, no TAP packet leaves its framer, and every ring or root response for the TAP is
+dropped and counted in ``stale_drops``. The framer goes on taking words as long as it has room, so the
+host sees PACKET capture in_ready as 0 once the framer is full, and the first packet is answered after
+the wait. The wait lasts until the oldest of those commands has been answered, for example until a
+FUSE_PROGRAM that holds the root ends. The parallel port is not held. A TAP reset during the wait
+applies the same rule to the new epoch.
+
 The TAP reset also drops every response queued for the TAP, in the egress buffer or in the outbound
 FIFO, and counts each response of which a word is dropped once in the TAP port's ``stale_drops``, a
 response partly fetched through PACKET included. A response whose last word was removed less than
