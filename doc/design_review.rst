@@ -101,10 +101,10 @@ First review
    * - L4
      - After a TAP reset a late response of the old session carries the new session's sequence number.
      - serious
-     - Per-port epochs, stale responses dropped at the egress.
-     - ``tap_reset_in_flight``. The case is still open for a response in flight through exactly four
-       TAP resets, when the 2-bit epoch has wrapped, which ``tap_reset_epoch_wrap`` shows (a listed
-       known failure).
+     - Per-port epochs, stale responses dropped at the egress. A TAP reset that brings back an epoch
+       still carried by a response on its way holds the TAP port until that response is dropped.
+     - ``tap_reset_in_flight``, and ``tap_reset_epoch_wrap`` for answers in flight through three to
+       five TAP resets.
    * - L5
      - A stopped TAP reader blocks the response channel.
      - serious

@@ -3,9 +3,7 @@ Known issues
 
 These are the missed targets, unmet checks, waivers and runs not made of release 1.0 and the ECC addition, and the
 weaknesses found by probes or by reading, each with its reason. Every feature of the specification is
-built. One weakness below, the wrap of the TAP port's epoch, can hand the host an answer of an old TAP
-session and leave the TAP port taking no packet until its next reset. None of the other issues
-corrupts data or hangs the block.
+built. None of the issues corrupts data or hangs the block.
 
 ECC-protected arrays
 --------------------
@@ -157,14 +155,11 @@ Tests
 -----
 
 - Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
-  reason each. ``scan_efficiency_status_reads`` is there for the target above, and
-  ``tap_reset_epoch_wrap`` for the epoch wrap below. The runner prints an unexpected pass as
+  reason each. ``scan_efficiency_status_reads`` is there for the target above. The runner prints an unexpected pass as
   ``XPASS`` in the test log, but ``make test`` does not fail on it, so a mended known failure is
   seen only in that log.
 - ``make sim-checkers-ci`` runs every small-build line of the CI list and has no list of known
-  failures, so it would fail on ``tap_reset_epoch_wrap``. Its recorded run was made before that test
-  and the TAP reset sweeps joined the CI list, and the sweeps' CI forms ran after it with
-  ``make sim-checkers``.
+  failures, so a known failure on the CI list would fail it. The CI list holds none now.
 - The model bridge widens its allowance for the TAP port's ``stale_drops`` after every TAP reset that
   the test does not declare as counted, and only a core reset narrows it again. Later READ_COUNTERS
   checks of a test with many such resets are therefore looser. The TAP reset sweeps check the rise
@@ -273,20 +268,6 @@ Tests
 Weaknesses found by reading or by probes
 ----------------------------------------
 
-- The TAP port's 2-bit epoch wraps after four TAP resets, and nothing keeps an epoch from being used
-  again while a response of it is still on its way. A TAP response that stays in the block through
-  exactly four resets then carries the current epoch. Two ways to get there are a FUSE_BOOT from the
-  TAP, and a TAP command held at the injection behind a FUSE_BOOT of the parallel port while a JTAG
-  host reconnects four times. The egress queues the old answer for the new session, where its
-  sequence number can match the host's, and subtracts its reservation from the count that the resets
-  cleared. The count wraps, the TAP framer's next reservation is never granted, and the TAP port takes
-  no packet until another TAP reset. With three or five resets the answer is dropped as stale.
-  ``tap_reset_epoch_wrap`` shows the fault and is a listed known failure. It stops at the egress
-  checker's reservation assertion in its first four-reset case, so its FUSE_BOOT case with four
-  resets runs only with assertions off. The known list names tests only, so a new failure of its
-  three- or five-reset cases would also read as the known failure. The specification says nothing
-  of the wrap, and the mend needs a rule there as well as in the design (for example, no TAP
-  reservation granted while a response of the epoch about to be reused is in flight).
 - A TAP packet that fails its check in the last clocks before a TAP reset counts in its error
   counter, but the reset drops its error response in the framer, and neither ``stale_drops`` nor
   ``reset_drops`` counts it. In a sweep on the small build this happened for a ``trst_n`` falling 3.5

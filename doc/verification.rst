@@ -505,7 +505,7 @@ reset or the clock after, and seeds 2 to 6 each do.
      - small build, a TAP answer held in the block (a FUSE_BOOT from the TAP, or a TAP ROOT_STATUS
        waiting behind a parallel FUSE_BOOT) through three, four and five TAP resets. No word of the
        old answer may come out, a NOP with sequence 0 is answered and ``stale_drops`` rises by one
-       (L4). A listed known failure with four resets
+       (L4)
    * - ``idle_change_under_way``
      - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
        limit gives the packet up at the same gap from its last word as a limit set beforehand, and a

@@ -81,8 +81,7 @@ protocol models in [doc/protocol_models.rst](doc/protocol_models.rst) and the de
   effect. Command packets are stored whole and checked before they are injected. Scan data packets are
   cut through with a verdict on their tail. A packet of n words takes n + 2 clocks of its port.
 - Egress reservations per port and per-port epochs, so a stopped reader never blocks the ring and a TAP
-  reset drops stale answers. An answer in flight through exactly four TAP resets is not dropped, a
-  known issue.
+  reset drops stale answers, also after the epoch wraps.
 - A ring of node routers with credit flow control on a command and a response channel, store-and-forward
   commands, cut-through scan data, multicast and a merge table for one answer per multicast.
 - Node controllers that run the node commands in order: algorithm configuration, start in production or
