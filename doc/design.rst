@@ -94,8 +94,8 @@ one session holds at most 32 reservations of four words or more). A TAP packet a
 is taken, and the egress retires one, a clock after it picks a TAP ring or root response, written or
 dropped. Every TAP packet is a command with exactly one such response, because scan data comes only from
 the parallel port and the framer answers its own errors. A TAP reset that moves the epoch to a value
-still owed raises ``epoch_wait``. While it is high the arbiter takes no TAP packet, so no response of the
-new session is on its way, and the egress treats every TAP ring or root response as stale. The wait
+still owed raises ``epoch_wait``. While it is high the arbiter starts no TAP packet, and one it has
+started goes on, so no response of the new session is on its way, and the egress treats every TAP ring or root response as stale. The wait
 falls in the clock after the count of the current value reaches zero, and a reset during the wait
 decides it again for the next value. The wait can only follow four or more resets within the life of
 one command, so it costs nothing in normal use.

@@ -187,8 +187,9 @@ After a core reset and boot the block is in this state:
   chain length and pulse count given under Unload,
 - the budget and the ranks have their reset values, no array holds power, and the idle settings of
   both ports are their reset values (see Giving up a packet and SET_IDLE),
-- both framers hunt and expect sequence 0 with no previous packet, every counter is zero, and the
-  merge table, the egress buffers and both TAP FIFOs are empty,
+- both framers hunt and expect sequence 0 with no previous packet, every counter is zero, the
+  merge table, the egress buffers and both TAP FIFOs are empty, both epochs are zero and the TAP port
+  does not wait,
 - the repair registers hold what boot loaded from the fuses, or zero after a boot error.
 
 Top-level ports
@@ -617,14 +618,16 @@ across a TAP reset still runs, and its response is dropped and counted in ``stal
 whose epoch is no longer current are dropped at the egress and counted in ``stale_drops``.
 
 Every fourth TAP reset brings the epoch back to a value it had before. When a TAP reset makes the epoch
-a value that a response still on its way carries (the response to a TAP packet that left its framer
-four, eight or more TAP resets earlier), the TAP port waits until every such response has reached the
-egress. While it waits, no TAP packet leaves its framer, and every ring or root response for the TAP is
-dropped and counted in ``stale_drops``. The framer goes on taking words as long as it has room, so the
-host sees PACKET capture in_ready as 0 once the framer is full, and the first packet is answered after
-the wait. The wait lasts until the oldest of those commands has been answered, for example until a
-FUSE_PROGRAM that holds the root ends. The parallel port is not held. A TAP reset during the wait
-applies the same rule to the new epoch.
+a value that a response still on its way carries (the response to a TAP packet that started to leave
+its framer a multiple of four TAP resets earlier), the TAP port waits until every such response has
+reached the egress. While it waits, no further TAP packet starts to leave its framer, a packet already
+leaving finishes, and every ring or root response for the TAP is dropped and counted in
+``stale_drops``. The framer goes on taking words as long as it has room, so the host sees PACKET
+capture in_ready as 0 once the framer is full. Its packets that pass their checks are answered after
+the wait, and its own error responses are not held. The wait lasts until the last of those commands
+has been answered, for example until a FUSE_PROGRAM that holds the root ends, and the parallel port's
+traffic ahead of them adds to it. The parallel port is not held. A TAP reset during the wait applies
+the same rule to the next epoch value, so it ends the wait unless that value is owed too.
 
 The TAP reset also drops every response queued for the TAP, in the egress buffer or in the outbound
 FIFO, and counts each response of which a word is dropped once in the TAP port's ``stale_drops``, a
@@ -1542,21 +1545,21 @@ Root commands
      - word 0 parallel port, word 1 TAP port: bits 19:0 limit in clocks, bit 30 enabled for command
        packets, bit 31 enabled for scan data. After a core reset both limits are 1,024 clocks. The TAP
        reset keeps both words
-     - none
+     - no payload
    * - SET_BUDGET
      - word 0 bits 15:0 budget, bits 31:16 reserved
      - word 0 the budget in force. BUDGET_ERROR if the new budget is below the weight of an array
        that is started and not done (waiting, running, stopping or stopped), or below the weight in use
    * - SET_RANKS
      - A / 4 words, rank of array 4i+j in bits 8j+7:8j of word i
-     - none. PARAM_ERROR for another length
+     - no payload. PARAM_ERROR for another length
    * - READ_POWER
      - none
      - word 0 budget, word 1 weight in use, then the granted bitmap and the waiting bitmap, each
        ceil(A / 32) words, array 0 in bit 0
    * - SCAN_CAPTURE
      - none
-     - none
+     - no payload
    * - CHAIN_LOAD, CHAIN_CAPTURE
      - none
      - word 0 the chain CRC
@@ -2218,6 +2221,9 @@ Where requests meet
      - the test is untouched. Responses to TAP commands still in flight are dropped
    * - a TAP reset and a TAP command that has started to leave the framer
      - the command is executed, and its response is dropped
+   * - a TAP packet and a TAP reset that brought back an epoch still carried by a response on its way
+     - the packet waits in the framer until that response has reached the egress and been dropped
+       (see Egress reservations and epochs)
    * - a core reset and a running test
      - the test ends. After boot the array is IDLE and its RAM holds what the test had written
    * - a core reset and packets or responses in flight
