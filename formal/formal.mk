@@ -35,7 +35,9 @@ FORMAL_PROOFS := \
 	ring_router:stalls_reach \
 	ring_router:progress \
 	ring_router:progress_reach \
-	ecc:code
+	ecc:code \
+	tap_epoch:check \
+	tap_epoch:reach
 
 FORMAL_LONG_PROOFS := \
 	ring_router:tails_deep \
