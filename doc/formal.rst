@@ -7,7 +7,9 @@ asynchronous FIFO and the fail slot, one merged answer per multicast, the ring r
 order of its passing responses and of the command words it delivers and forwards, the time a passing
 response word can be held, and the power budget and the grant wait under every order of requests,
 releases and budget writes. For the ECC code we prove that every error of one stored bit is corrected
-and every error of two is flagged, for every data word. Each proof runs under SymbiYosys on the unit's RTL, unchanged, inside a
+and every error of two is flagged, for every data word. For the TAP epoch we prove that a ring or root
+response for the TAP is written exactly when it belongs to the session in progress, for any number of
+TAP resets. Each proof runs under SymbiYosys on the unit's RTL, unchanged, inside a
 small wrapper in ``formal/`` that drives every input freely, holds reset on the first clock and states
 the properties as immediate assertions. The bound checkers hold the same properties as concurrent
 assertions, so simulation checks them too (see Simulation below).
@@ -125,6 +127,19 @@ Method
   applies one release at or below its index, and after that it is granted in the next phase 1
   clock. The ring router wrapper states that on each link the sender's credits, the credit
   registers, the words in flight and the words held add up to the buffer size.
+- The TAP epoch proof runs tmb_tap_epoch with the injection and the egress as its environment. Up
+  to 4 responses are on their way at once, each with the epoch it was tagged with and a flag of the
+  session in progress, which every TAP reset clears. A packet is tagged only while the port does not
+  wait and an entry is free, which is the injection's rule. The egress picks any response at any
+  clock, at most one per clock, judges it stale by its own rule (tag other than the epoch, or the
+  port waiting) and retires it one clock later. A picked response must be written exactly when its
+  flag is set. Each count of the unit must equal the responses on their way with that tag, the
+  retire in flight included, so it never exceeds 5 and never wraps. The port must wait exactly while
+  a response of an earlier session, or its retire in flight, carries the current epoch. With the
+  invariant that a response of the session in progress carries the current epoch and never exists
+  while the port waits, the properties close by induction at depth 2. The task runs depth 10, so its
+  base case covers four resets and a wait from reset, and a fault there gives a trace rather than an
+  undecided step.
 - In the new wrappers a value that the solver picks once (a tracked number or key) is loaded from a
   free input while reset is held. A register that only holds its own value was seen to become a
   free value in every clock once the model was optimized before the proof.
@@ -178,6 +193,20 @@ Proofs
        No error of weight one or two gives a zero syndrome.
      - smtbmc bitwuzla, k-induction
      - full (no state, one step)
+   * - ``tap_epoch:check``
+     - tmb_tap_epoch, 4 responses on their way
+     - A picked response is written exactly when it belongs to the session in progress. The counts
+       equal the responses on their way and never wrap. The port waits exactly while a response of
+       an earlier session, or its retire in flight, carries the current epoch.
+     - smtbmc bitwuzla, k-induction
+     - full
+   * - ``tap_epoch:reach``
+     - as above
+     - An earlier session's response that carries the current epoch is dropped during the wait. A
+       reset during the wait finds the new epoch owed too and the wait then ends on a retire, after
+       which a response of the new session is written.
+     - smtbmc yices, cover
+     - cover, 16 clocks
    * - ``merge:check``
      - tmb_merge (small build)
      - The tracked multicast is answered once, never before its last part, with every part merged.
@@ -419,6 +448,11 @@ time for the target. Summed over the proofs, it took 362 s of wall time and 328 
 base case and the induction step run side by side. The table below gives that run's figures for
 ``ecc:code`` only.
 
+The two TAP epoch proofs joined the list later, which then holds 31 proofs. They ran alone
+(``make -j2 formal-tap_epoch.check formal-tap_epoch.reach`` on 2 cores of the shared machine, at a load
+average of about 19 from other jobs), and the table gives that run. The rest of the list was not run
+again for them.
+
 .. list-table::
    :header-rows: 1
 
@@ -432,6 +466,16 @@ base case and the induction step run side by side. The table below gives that ru
      - proved (run of the 29-proof list)
      - 13 s
      - 17 s
+   * - ``tap_epoch:check``
+     - CI
+     - proved, induction at depth 10
+     - 11 s
+     - 9 s
+   * - ``tap_epoch:reach``
+     - CI
+     - all three covers reached, at steps 6, 8 and 9
+     - 2 s
+     - 1 s
    * - ``fifo:fifo``
      - CI
      - proved
@@ -654,6 +698,16 @@ and each failed as it must:
   a single error and the result of a double error. The simulator's run of the same properties
   (``make sim-ecc-props``) failed on each of the three copies as well.
 
+- tmb_tap_epoch, four faults, each on its own copy. The wait not raised at a reset, the wait
+  cleared while one response is still owed (``<= 1`` for ``== '0``), the wait after a reset decided
+  for the old epoch instead of the new one, and the retire taken from the count of the current epoch
+  instead of the retired one's. ``tap_epoch:check`` found a counterexample for each within 3 s, at
+  steps 6, 7, 3 and 5, failing the wait property in the first three (with the session property in
+  the second) and the counts in the fourth. With every assertion but the session property removed
+  (``chformal -remove``), a bounded run failed that property for each, at steps 6, 7, 6 and 7. In the
+  first of these traces a response tagged in the clock of a reset is picked after three more resets,
+  carries the current epoch again and is written in the new session.
+
 In simulation, the framer bench with a payload bit flipped on its way into the packet store stopped
 on the framer checker's word-for-word assertion, and the router bench with the forwarding fault
 above stopped on the router checker's forwarded-word assertion. These faults were applied to copies
@@ -714,6 +768,10 @@ the cover at step 14 in 181 s of wall time and 88 s of processor time. ``fail_sl
 dc2 before pdr was proved in 93 s of processor time, and alone on the same machine in 247 s of wall
 time and 69 s of processor time (``make formal-fail_slot.check``), so CI now runs dc2 before pdr.
 
+``tap_epoch:check`` at depth 10 took 10 s with smtbmc and bitwuzla, against 23 s with boolector, 31 s
+with yices and 159 s with abc pdr, in one run each on 2 cores of the loaded machine, so it runs
+bitwuzla.
+
 Limits
 ------
 
@@ -762,6 +820,15 @@ Limits
   cover depths, so the forward head's wait for a credit is shown by the induction alone. A bounded run of the stall proof on a copy with an 8-word buffer
   (the command payload limit set to 2) saw the forward head wait at step 18, and the bounds hold
   there to depth 20.
+- The TAP epoch proof takes the injection's and the egress's rules as assumptions: a packet is
+  tagged only while the port does not wait (the epoch checker asserts it in simulation), every
+  tagged packet has exactly one ring or root response, the egress picks at most one TAP response per
+  clock and retires it one clock later, and it judges staleness as the proof's wrapper does. Neither
+  the injection nor the egress is in the proof. It keeps at most 4 responses on their way. In the
+  design, responses that carry one epoch value all belong to one session, by the wait property, and a
+  session has at most 32 on their way, because each holds at least 4 words of the TAP port's 128-word
+  egress reservation. So the 6-bit counts cannot wrap there either, but that bound is argued, not
+  proved.
 - The command path proof leaves the response channel idle and the progress proof the command
   channel, because the two channels share nothing but the clock and reset.
 - The progress bound holds only under the fair link it assumes. A downstream node that holds its
@@ -776,14 +843,22 @@ Simulation
 ----------
 
 Every property of a proof is also a concurrent assertion in the unit's bound checker, except the CRC
-form equality, which is about two functions and not about the design, and the ECC code properties.
-These need the written word beside the decoded one, so their concurrent form stays in the proof's
-wrapper, compiled when ``FORMAL`` is not defined. ``formal/tmb_ecc_props_tb.sv`` drives the wrapper
-with every ordered pair of stored columns (an equal pair gives a single error only) and four data
-words for each pair (all zeros, all ones and two random words), 20,736 words in all. ``make
-sim-ecc-props`` runs it in the simulator outside CI and fails on a failed assertion or a missing
-closing line. The router's scan tail order
-is asserted in the router checker.
+form equality, which is about two functions and not about the design, the ECC code properties, and
+part of the TAP epoch properties. The ECC properties need the written word beside the decoded one, so
+their concurrent form stays in the proof's wrapper, compiled when ``FORMAL`` is not defined.
+``formal/tmb_ecc_props_tb.sv`` drives the wrapper with every ordered pair of stored columns (an equal
+pair gives a single error only) and four data words for each pair (all zeros, all ones and two random
+words), 20,736 words in all. ``make sim-ecc-props`` runs it in the simulator outside CI and fails on a
+failed assertion or a missing closing line. The router's scan tail order is asserted in the router
+checker.
+
+The TAP epoch properties need the proof's record of each response's session, which simulation does
+not keep. The epoch checker asserts the counts only against wrapping, and the wait only in the
+direction that it needs a response owed to the current epoch. The session checker, bound at the top,
+asserts one half of the session property, that a TAP response is never written with no TAP packet of
+its session to answer. That a response of the session in progress is never dropped has no concurrent
+form, and the tests see it only as a missing answer.
+
 The fail FIFO's order is checked by the fail capture checker's own record queue. The checkers keep
 their own models where a property needs one:
 

@@ -119,6 +119,11 @@ Proofs
   engines (abc's dc2 ahead of pdr, and boolector), and the whole CI list passed with them in the last
   two runs of ``.ci/run`` (at most 104 s of wall time). A CI proof can still reach its limit on a
   machine that is loaded several times over.
+- The TAP epoch proof (``tap_epoch:check``) covers tmb_tap_epoch alone, with the injection's and
+  the egress's rules as assumptions and at most 4 responses on their way. That the 6-bit counts hold
+  the up to 32 responses of a session is argued, not proved. Simulation asserts only one half of its
+  session property, that no TAP response is written without a TAP packet of its session. A response
+  of the session in progress dropped as stale would show only as a missing answer.
 - The power scheduler's budget and wait proofs run on an 8-array proof build. The 16-array induction
   did not finish in 300 s, with either induction or abc pdr. Rank writes are free in the budget and
   grant proofs, so the pick order is checked only in simulation, and the wait bound holds for a lone

@@ -667,11 +667,13 @@ bridge, and passed 147 runs with the same known failure.
 Formal proofs
 -------------
 
-``make formal`` runs the CI list of 29 SymbiYosys proofs (framer and its CRC form, fail slot, FIFOs, the
+``make formal`` runs the CI list of 31 SymbiYosys proofs (framer and its CRC form, fail slot, FIFOs, the
 asynchronous FIFO's order to a bounded depth and its clearing by a reset or flush of either side, merge
 table, ring router credits, response order, command path, scan tail order, command head stalls and
-response progress, the power scheduler's grants, budget and wait bound, and the ECC code) and is part of
-CI.
+response progress, the power scheduler's grants, budget and wait bound, the ECC code, and the TAP
+epoch's counts and wait) and is part of CI. The TAP epoch proof shows, for every reachable state, that
+a ring or root response for the TAP is written exactly when its packet was tagged in the session in
+progress, across any number of TAP resets, with up to 4 responses on their way.
 ``make formal-long`` runs the deeper proofs. Under a fair link (a credit back at least every 2 clocks while
 downstream holds a word, node responses of at most 66 words) a passing response word leaves a ring
 router within N = 804 clocks of entering its buffer, proved for every reachable state. On the command
@@ -679,7 +681,10 @@ channel only the head of each copy of the buffer is bounded (3 clocks forward, 6
 with the node also taking a word within 2 clocks and holding scan_hold for at most 2), and no bound is
 proved for a word behind it. The properties, depths, results and limits are in ``doc/formal.rst``. Each
 property also exists as concurrent SVA in the bound checkers, which every simulation runs, except the
-CRC form equality, which is about two functions and not about the design.
+CRC form equality, which is about two functions and not about the design, and part of the TAP epoch
+properties. Simulation asserts only that the epoch counts never wrap, that the port waits only while
+its epoch is owed, and that no TAP response is written without a TAP packet of its session, so a
+response of the session in progress dropped as stale would show only as a missing answer.
 
 Mutants
 -------
