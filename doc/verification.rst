@@ -144,8 +144,9 @@ CI runs the list ``dv/tests/cases/top_ci.txt`` and ``make test-top-long`` runs
 tests below marked small build have not yet run on the large build. Five tests run on the large build
 alone (``march_c_budget``, ``full_run_bound``, ``repair_rate_top``, ``scan_efficiency`` and
 ``scan_efficiency_status_reads``). On the small build CI runs every other test but
-``scan_longest_chain``, ``scan_count_saturation``, ``status_error_saturation`` and the long TAP
-reset sweeps, which run past a minute each. The sweeps have short variants in CI. On the large build CI runs the tests of what only that build has, and the rest of its
+``scan_longest_chain``, ``scan_count_saturation``, ``status_error_saturation``, the long TAP
+reset sweeps, which run past a minute each, and the long forms of the TAP epoch wait. The sweeps and
+the epoch wait have short variants in CI. On the large build CI runs the tests of what only that build has, and the rest of its
 runs are in the long list:
 
 - ``smoke``, ``smoke_every_node`` and ``smoke_root_status`` on 16 nodes and 64 arrays, and
@@ -506,6 +507,37 @@ reset or the clock after, and seeds 2 to 6 each do.
        waiting behind a parallel FUSE_BOOT) through three, four and five TAP resets. No word of the
        old answer may come out, a NOP with sequence 0 is answered and ``stale_drops`` rises by one
        (L4). A listed known failure with four resets
+   * - ``tap_epoch_wait_host``
+     - small build, four TAP resets while a TAP FUSE_PROGRAM waits behind a parallel one, so the TAP
+       port waits. TAP packets sent meanwhile fill the framer up to the first reservation that does not
+       fit, PACKET refuses exactly the word after the inbound FIFO's eight, and every packet is
+       answered after the wait, in order from sequence 0. The first answer must come within 400 clocks
+       and three PACKET scans of the last fall of ``fuse_select``. Also a TAP NOP queued at node 0
+       behind 16 RUN_RA commands through four resets, with the parallel port's ring commands answered
+       during the wait, and a new packet's last word written 3 TCK before and at the end of the wait.
+       ``stale_drops`` rises by one for each old answer (L4)
+   * - ``tap_epoch_wait_fill``
+     - small build, long list, the framer filled during the wait, with the TAP FUSE_PROGRAM alone at
+       the root and behind a parallel one
+   * - ``tap_epoch_wait_ring``
+     - small build, long list, a TAP NOP and a TAP READ_STATUS queued at node 0 behind RUN_RA commands
+       through four and eight resets, and a TAP NOP sent while a parallel FUSE_PROGRAM runs. The fence
+       keeps that NOP in its framer, so the resets drop it with no answer and no stale drop
+   * - ``tap_epoch_wait_resets``
+     - small build, long list, 5, 6, 7 and 9 TAP resets while a TAP FUSE_PROGRAM runs, with a
+       ROOT_STATUS or NOP sent between resets. A ROOT_STATUS sent while the port waits stays in the
+       framer and its reset drops it uncounted. One sent with no wait leaves the framer and counts as
+       stale at the next reset, and with nine resets it makes the port wait again
+   * - ``tap_epoch_wait_core_reset``
+     - small build, long list, a core reset during the wait with a whole and a partial TAP packet in
+       the framer. After boot the parallel port takes a word in the first clock with ``boot_done``
+       high, PACKET takes one in the first scan that the capture rules allow, and both ports answer
+       from sequence 0
+   * - ``tap_epoch_wait_sweep``
+     - small build, long list, the first or the last word of the first new packet written by a scan
+       held in Pause-DR, one TCK apart from 16 TCK before to 2 TCK after the last fall of
+       ``fuse_select`` in the old FUSE_PROGRAM. The answer must come within the bound above, counted
+       from the later of that fall and the packet's last word
    * - ``idle_change_under_way``
      - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
        limit gives the packet up at the same gap from its last word as a limit set beforehand, and a
