@@ -506,6 +506,15 @@ reset or the clock after, and seeds 2 to 6 each do.
        waiting behind a parallel FUSE_BOOT) through three, four and five TAP resets. No word of the
        old answer may come out, a NOP with sequence 0 is answered and ``stale_drops`` rises by one
        (L4)
+   * - ``tap_epoch_wait``, ``tap_epoch_wait_short``
+     - small build (the short test on the large build too), a FUSE_PROGRAM from the TAP with the fuse
+       macro busy for 1,200 ``fuse_clk`` periods per word, and one to nine TAP resets while the root
+       runs it, at TCK of 27 to 50 MHz. Each reset is a ``trst_n`` pulse of 2 to 7 ns or five TCK with
+       TMS high, followed by an IR scan that selects PACKET. A parallel ROOT_STATUS behind the
+       FUSE_PROGRAM is answered, and then 6,000 clocks of PACKET scans must return no word. A NOP with
+       sequence 0 is answered, the TAP port's ``stale_drops`` rises by exactly one, and every other
+       counter and every fuse word equal the model's. The short test runs eight resets of both kinds
+       and four of each kind (L4)
    * - ``idle_change_under_way``
      - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
        limit gives the packet up at the same gap from its last word as a limit set beforehand, and a
