@@ -538,6 +538,33 @@ reset or the clock after, and seeds 2 to 6 each do.
        held in Pause-DR, one TCK apart from 16 TCK before to 2 TCK after the last fall of
        ``fuse_select`` in the old FUSE_PROGRAM. The answer must come within the bound above, counted
        from the later of that fall and the packet's last word
+   * - ``tap_epoch_wait_packet_under_way``
+     - small build, long list, a TAP packet leaving its framer at the reset that makes the TAP port
+       wait, in two ways. RUN_RA commands from the parallel port keep node 0 busy with its command
+       buffer full, and a TAP ECHO of 12 to 20 payload words stalls on the ring's credits while four
+       resets bring back its own epoch, with a TAP ECHO of the session before still queued at node 0.
+       The backlog and the RUN_RA answers show that the ECHO was leaving across the resets. Or a TAP
+       FUSE_PROGRAM is held at the root by the slow fuse macro, and after three resets a TAP SET_BUDGET
+       waits at the injection for the root when the fourth brings back the FUSE_PROGRAM's epoch.
+       READ_POWER must then show the new budget. Both answers are dropped and counted, no word comes
+       out, a NOP with sequence 0 (sent during or after the wait) is answered, every parallel command
+       is answered and ``stale_drops`` rises by exactly two
+   * - ``tap_reset_take_sweep``
+     - small build, long list, a TAP NOP (unicast or to all nodes) with sequence 0 held in its framer
+       by the fence of a parallel FUSE_READ, and ``trst_n`` swept in 1 clock steps at four phases from
+       12 clocks before to 30 after the fall of ``fuse_select``, and 240 clocks after it. The NOP
+       either runs, with ``stale_drops`` up by one, or is dropped in the framer with nothing counted,
+       and stays counted in ``accepted`` with no ``reset_drops``. It must be dropped at 10 clocks or
+       more before the fall and run at 200 or more after it, and each kind and phase changes outcome
+       at most once. ROOT_STATUS then shows no merge table entry in use, and after three more resets
+       the same NOP with sequence 0 is answered
+   * - ``tap_epoch_review_short``
+     - small build, the first ECHO case and one SET_BUDGET case above, and the sweep from 10 to 13
+       clocks after the fall of ``fuse_select`` at two phases, across the clock in which the NOP is
+       taken
+   * - ``tap_epoch_wait_nop_past_parallel``
+     - small build, long list, the ECHO cases above with the new session's NOP written during the
+       wait, while the parallel port's RUN_RA commands are still injected past it
    * - ``tap_epoch_wait``, ``tap_epoch_wait_short``
      - small build (the short test on the large build too), a FUSE_PROGRAM from the TAP with the fuse
        macro busy for 1,200 ``fuse_clk`` periods per word, and one to nine TAP resets while the root
