@@ -727,6 +727,95 @@ properties. Simulation asserts only that the epoch counts never wrap, that the p
 its epoch is owed, and that no TAP response is written without a TAP packet of its session, so a
 response of the session in progress dropped as stale would show only as a missing answer.
 
+Checkers of the TAP epoch
+-------------------------
+
+Two bound checkers watch the TAP port's epoch wait. ``tmb_tap_epoch_checker``, bound to
+``tmb_tap_epoch``, checks the count of responses owed to each epoch value and the wait. No response
+may be retired that its epoch does not owe, no count may overflow, no TAP packet may be tagged while
+the port waits, the port may wait only while its epoch is owed, a TAP reset must start the wait
+exactly when the new epoch is owed, and the wait may end only on a retire. ``tmb_tap_session_checker``,
+bound to ``tmb_top``, counts the TAP packets injected and the TAP ring and root responses written
+since the last TAP reset, and fails when a response is written with no packet of the session to
+answer. It does not read the epoch tags.
+
+To show that each assertion can fail, we planted one fault at a time in a copy of the RTL outside
+the product, built the small harness in that copy and ran ``tap_reset_epoch_wrap`` on seed 1. These
+are deliberate test faults on copies, and none of them is in the product. The unmutated design
+passes the same run. Two faults need a TAP answer that stays owed while another TAP packet arrives,
+and none of the CI tests that we ran them on does that, so they also ran a short test written for
+the purpose, which is not in the suite. In it the copy's fuse model holds busy for 1,200 fuse_clk
+periods for each word it programs, so a TAP FUSE_PROGRAM stays at the root while a TAP ROOT_STATUS
+is sent, with four TAP resets between them or none. Both forms pass on the unmutated design, and
+after four resets the ROOT_STATUS is answered once the wait ends.
+
+.. list-table:: Planted faults of the TAP epoch checkers
+   :header-rows: 1
+
+   * - planted fault
+     - test
+     - assertion fired
+     - message
+   * - the injection never tags a TAP packet (``tap_tag`` tied low)
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 6,724
+     - tmb_tap_epoch: response retired that no TAP packet of its epoch owed
+   * - the count of responses owed is 1 bit wide (``OWED_BITS`` of ``tmb_tap_epoch``)
+     - ``tap_reset_epoch_wrap:1``, ``tap_full_fifo:1`` and 6 other CI tests
+     - no
+     -
+   * - the same
+     - FUSE_PROGRAM then ROOT_STATUS from the TAP, no reset
+     - yes, clock 6,703
+     - tmb_tap_epoch: count of responses owed overflows
+   * - the arbiter ignores the wait (mutant M63)
+     - ``tap_reset_epoch_wrap:1`` and 23 other CI runs
+     - no
+     -
+   * - the same
+     - ROOT_STATUS from the TAP after four TAP resets while a TAP FUSE_PROGRAM is owed
+     - yes, clock 7,621
+     - tmb_tap_epoch: TAP packet tagged while the port waits
+   * - the wait ends one clock late (cleared on ``owed`` in place of ``owed_next``)
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 107,120
+     - tmb_tap_epoch: port waits with no response owed to its epoch
+   * - a TAP reset never starts the wait
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 30,008
+     - tmb_tap_epoch: wait after a TAP reset disagrees with the responses owed
+   * - the wait ends in the clock after it starts
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 30,009
+     - tmb_tap_epoch: wait ended with no response retired
+   * - the egress ignores the wait in its stale pick (mutant M62)
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 107,118
+     - tmb_top: TAP response written with no TAP packet injected since the TAP reset for it
+   * - the RTL before the epoch unit, with the session checker added
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 107,118
+     - tmb_top: TAP response written with no TAP packet injected since the TAP reset for it
+
+In ``tap_reset_epoch_wrap`` the fault that never tags fires at the first retire, in the first case.
+The faults at clocks 30,008 and 30,009 fire in the first case of five resets, which passes through
+the wrap, and those at clocks 107,118 and 107,120 in the first case of four resets. The RTL before
+the epoch unit has neither the tag nor the wait, so its copy of the session checker took the packet
+count from the injection's TAP handshake on a first flit (``tap_valid && tap_ready`` with
+``tap_flit.first``) and had its wait input, which feeds only a cover point, tied low. There the
+session assertion fires two clocks before the egress checker's "tmb_egress: port 1 buffer and
+reservations exceed its size", which we saw in a second run with the session assertion reduced to a
+warning.
+
+No CI test that we ran keeps two TAP answers owed to one epoch at once, or has a TAP packet ready
+for the injection while the port waits. A TAP ring packet is held in its framer while the root is
+busy, and a short TAP packet takes about 2,500 clocks to arrive, so the wait has normally ended
+before the packet is whole. The M63 copy ran every CI test that we found to reset the TAP (24 runs),
+and none of them tagged a TAP packet during the wait. The 10 of those runs made on coverage builds,
+``tap_reset_epoch_wrap`` among them, never hit the cover point of a TAP packet waiting during the
+wait (``cp_packet_held_while_waiting``). The overflow and tagging assertions are therefore reached
+only by the purpose-written test, and mutant M63 survives the CI list.
+
 Mutants
 -------
 
