@@ -1072,10 +1072,6 @@ its outcome and processor time, and the number killed, proved equivalent, waived
      - node
      - ``top:small:ecc_log_overflow:1``
      - killed, no placement of the ECC events, writes and commands explains the response to READ_ECC
-   * - M61
-     - root
-     - ``top:small:tap_reset_error_pick_short:1``
-     - killed, checker: tmb_egress: port 1 writer waits on source 3, which has no response in progress
    * - M55
      - node
      - ``top:small:ecc_write_read_next_clock:1``
