@@ -827,7 +827,9 @@ first run. The third set (M53 to M60) covers only the lines that the ECC additio
 It was drawn with ``MUTANT_SINCE`` set to the last commit before that addition and ``MUTANT_EXCLUDE``
 leaving out the read snapshot of the syndrome log, whose lines may still change. M61 was not drawn.
 It puts back the egress writer's old flush branch, which sent the writer to its drop state for a TAP
-framer error response that the framer had already withdrawn.
+framer error response that the framer had already withdrawn. M62 and M63 were not drawn either. They
+undo the two holds of the TAP epoch wait: M62 lets the egress pick a ring or root response for the
+TAP as current while the port waits, and M63 lets the arbiter take a TAP packet while it waits.
 
 The drawer leaves out generate loop headers and elaboration checks (a condition followed within two
 lines by ``$error`` or ``$fatal``). Their mutants index past an array or raise the check, so they never
@@ -1101,6 +1103,15 @@ its outcome and processor time, and the number killed, proved equivalent, waived
      - root
      - ``top:small:tap_reset_error_pick_short:1``
      - killed, checker: tmb_egress: port 1 writer waits on source 3, which has no response in progress
+   * - M62
+     - root
+     - ``top:small:tap_reset_epoch_wrap:1``
+     - killed, checker: tmb_top: TAP response written with no TAP packet injected since the TAP reset
+       for it
+   * - M63
+     - root
+     - ``top:small:tap_reset_epoch_wrap:1``
+     - survived, no CI test has a TAP packet ready while the TAP port waits
 
 - Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
   anything reads it.
@@ -1130,6 +1141,19 @@ were chosen as above, from the small build's ECC tests that pass on the unmutate
 first. M59 sets the sequencer's ECC-view flag in reset. It looked equivalent on reading, since the
 flag is loaded at every start before a test operation uses it, but the wrapper's checker on arrays
 without ECC refuses the flag from the first clock after reset.
+
+M62 and M63 were run alone with ``MUTANT_JOBS=2``, pinned to three cores while other builds shared
+the machine. The run took 1,072 s of wall time. Its unmutated coverage build of the small harness
+and the reference run of ``tap_reset_epoch_wrap`` took 949 s of processor time, which CI spares
+because the test stage has already built that binary. M62 was killed by the session checker in 112 s
+of processor time, 5 s of it for the copy and elaboration, as its copy compiled again only a few
+files and took the rest from ccache. M63 survived in 702 s. Its change removes one expression from
+the design, and Verilator's numbering of its internal temporaries then shifts in the generated
+headers of most modules, so the copy took few objects from ccache and compiled most of the harness
+again. M63 survives every CI test that we found to reset the TAP, as the section on the checkers of
+the TAP epoch describes, so ``make mutants`` fails on it. The waiver table is full. A CI test that
+sends a TAP packet while the port waits would kill it, as the purpose-written test does on a copy
+whose fuse model programs slowly.
 
 Continuous integration
 ----------------------
