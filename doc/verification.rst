@@ -743,11 +743,11 @@ To show that each assertion can fail, we planted one fault at a time in a copy o
 the product, built the small harness in that copy and ran ``tap_reset_epoch_wrap`` on seed 1. These
 are deliberate test faults on copies, and none of them is in the product. The unmutated design
 passes the same run. Two faults need a TAP answer that stays owed while another TAP packet arrives,
-and none of the CI tests that we ran them on does that, so they also ran a short test written for
-the purpose, which is not in the suite. In it the copy's fuse model holds busy for 1,200 fuse_clk
-periods for each word it programs, so a TAP FUSE_PROGRAM stays at the root while a TAP ROOT_STATUS
-is sent, with four TAP resets between them or none. Both forms pass on the unmutated design, and
-after four resets the ROOT_STATUS is answered once the wait ends.
+so they also ran other CI and long-list tests and a short test written for the purpose, which is not
+in the suite. In it the copy's fuse model holds busy for 1,200 fuse_clk periods for each word it
+programs, so a TAP FUSE_PROGRAM stays at the root while a TAP ROOT_STATUS is sent, with four TAP
+resets between them or none. Both forms pass on the unmutated design, and after four resets the
+ROOT_STATUS is answered once the wait ends.
 
 .. list-table:: Planted faults of the TAP epoch checkers
    :header-rows: 1
@@ -761,17 +761,29 @@ after four resets the ROOT_STATUS is answered once the wait ends.
      - yes, clock 6,724
      - tmb_tap_epoch: response retired that no TAP packet of its epoch owed
    * - the count of responses owed is 1 bit wide (``OWED_BITS`` of ``tmb_tap_epoch``)
-     - ``tap_reset_epoch_wrap:1``, ``tap_full_fifo:1`` and 6 other CI tests
+     - ``tap_reset_epoch_wrap:1``, ``tap_full_fifo:1`` and 7 other CI tests
      - no
      -
+   * - the same
+     - ``tap_epoch_wait_host:1``
+     - yes, clock 60,643
+     - tmb_tap_epoch: count of responses owed overflows
    * - the same
      - FUSE_PROGRAM then ROOT_STATUS from the TAP, no reset
      - yes, clock 6,703
      - tmb_tap_epoch: count of responses owed overflows
    * - the arbiter ignores the wait (mutant M63)
-     - ``tap_reset_epoch_wrap:1`` and 23 other CI runs
+     - ``tap_reset_epoch_wrap:1`` and 25 other CI runs
      - no
      -
+   * - the same
+     - ``tap_epoch_wait_resets:1`` (long list)
+     - yes, clock 8,819
+     - tmb_tap_epoch: TAP packet tagged while the port waits
+   * - the same
+     - ``tap_epoch_wait_core_reset:1`` (long list)
+     - yes, clock 37,280
+     - tmb_tap_epoch: TAP packet tagged while the port waits
    * - the same
      - ROOT_STATUS from the TAP after four TAP resets while a TAP FUSE_PROGRAM is owed
      - yes, clock 7,621
@@ -807,14 +819,13 @@ session assertion fires two clocks before the egress checker's "tmb_egress: port
 reservations exceed its size", which we saw in a second run with the session assertion reduced to a
 warning.
 
-No CI test that we ran keeps two TAP answers owed to one epoch at once, or has a TAP packet ready
-for the injection while the port waits. A TAP ring packet is held in its framer while the root is
-busy, and a short TAP packet takes about 2,500 clocks to arrive, so the wait has normally ended
-before the packet is whole. The M63 copy ran every CI test that we found to reset the TAP (24 runs),
-and none of them tagged a TAP packet during the wait. The 10 of those runs made on coverage builds,
-``tap_reset_epoch_wrap`` among them, never hit the cover point of a TAP packet waiting during the
-wait (``cp_packet_held_while_waiting``). The overflow and tagging assertions are therefore reached
-only by the purpose-written test, and mutant M63 survives the CI list.
+Of the CI tests that we ran, only ``tap_epoch_wait_host`` keeps two TAP answers owed to one epoch at
+once, and none has a TAP packet ready for the injection while the port waits. A TAP ring packet is
+held in its framer while the root is busy, and a short TAP packet takes about 2,500 clocks to
+arrive, so the wait has normally ended, or the fence still holds the packet, when the packet is
+whole. The M63 copy ran every CI test that we found to reset the TAP (26 runs), and none of them
+tagged a TAP packet during the wait. Two tests of the long list have a TAP packet ready while the
+port waits and kill it, so mutant M63 survives the CI list but not the long list.
 
 Mutants
 -------
@@ -1151,9 +1162,9 @@ files and took the rest from ccache. M63 survived in 702 s. Its change removes o
 the design, and Verilator's numbering of its internal temporaries then shifts in the generated
 headers of most modules, so the copy took few objects from ccache and compiled most of the harness
 again. M63 survives every CI test that we found to reset the TAP, as the section on the checkers of
-the TAP epoch describes, so ``make mutants`` fails on it. The waiver table is full. A CI test that
-sends a TAP packet while the port waits would kill it, as the purpose-written test does on a copy
-whose fuse model programs slowly.
+the TAP epoch describes, so ``make mutants`` fails on it, and the waiver table is full. The
+long-list tests ``tap_epoch_wait_core_reset`` and ``tap_epoch_wait_resets`` kill it on seed 1. On
+the unmutated plain build they take 17 s and 42 s of processor time.
 
 Continuous integration
 ----------------------
