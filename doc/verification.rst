@@ -754,6 +754,106 @@ properties. Simulation asserts only that the epoch counts never wrap, that the p
 its epoch is owed, and that no TAP response is written without a TAP packet of its session, so a
 response of the session in progress dropped as stale would show only as a missing answer.
 
+Checkers of the TAP epoch
+-------------------------
+
+Two bound checkers watch the TAP port's epoch wait. ``tmb_tap_epoch_checker``, bound to
+``tmb_tap_epoch``, checks the count of responses owed to each epoch value and the wait. No response
+may be retired that its epoch does not owe, no count may overflow, no TAP packet may be tagged while
+the port waits, the port may wait only while its epoch is owed, a TAP reset must start the wait
+exactly when the new epoch is owed, and the wait may end only on a retire. ``tmb_tap_session_checker``,
+bound to ``tmb_top``, counts the TAP packets injected and the TAP ring and root responses written
+since the last TAP reset, and fails when a response is written with no packet of the session to
+answer. It does not read the epoch tags.
+
+To show that each assertion can fail, we planted one fault at a time in a copy of the RTL outside
+the product, built the small harness in that copy and ran ``tap_reset_epoch_wrap`` on seed 1. These
+are deliberate test faults on copies, and none of them is in the product. The unmutated design
+passes the same run. Two faults need a TAP answer that stays owed while another TAP packet arrives,
+so they also ran other CI and long-list tests and a short test written for the purpose, which is not
+in the suite. In it the copy's fuse model holds busy for 1,200 fuse_clk periods for each word it
+programs, so a TAP FUSE_PROGRAM stays at the root while a TAP ROOT_STATUS is sent, with four TAP
+resets between them or none. Both forms pass on the unmutated design, and after four resets the
+ROOT_STATUS is answered once the wait ends.
+
+.. list-table:: Planted faults of the TAP epoch checkers
+   :header-rows: 1
+
+   * - planted fault
+     - test
+     - assertion fired
+     - message
+   * - the injection never tags a TAP packet (``tap_tag`` tied low)
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 6,724
+     - tmb_tap_epoch: response retired that no TAP packet of its epoch owed
+   * - the count of responses owed is 1 bit wide (``OWED_BITS`` of ``tmb_tap_epoch``)
+     - ``tap_reset_epoch_wrap:1``, ``tap_full_fifo:1`` and 7 other CI tests
+     - no
+     -
+   * - the same
+     - ``tap_epoch_wait_host:1``
+     - yes, clock 60,643
+     - tmb_tap_epoch: count of responses owed overflows
+   * - the same
+     - FUSE_PROGRAM then ROOT_STATUS from the TAP, no reset
+     - yes, clock 6,703
+     - tmb_tap_epoch: count of responses owed overflows
+   * - the arbiter ignores the wait (mutant M63)
+     - ``tap_reset_epoch_wrap:1`` and 25 other CI runs
+     - no
+     -
+   * - the same
+     - ``tap_epoch_wait_resets:1`` (long list)
+     - yes, clock 8,819
+     - tmb_tap_epoch: TAP packet tagged while the port waits
+   * - the same
+     - ``tap_epoch_wait_core_reset:1`` (long list)
+     - yes, clock 37,280
+     - tmb_tap_epoch: TAP packet tagged while the port waits
+   * - the same
+     - ROOT_STATUS from the TAP after four TAP resets while a TAP FUSE_PROGRAM is owed
+     - yes, clock 7,621
+     - tmb_tap_epoch: TAP packet tagged while the port waits
+   * - the wait ends one clock late (cleared on ``owed`` in place of ``owed_next``)
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 107,120
+     - tmb_tap_epoch: port waits with no response owed to its epoch
+   * - a TAP reset never starts the wait
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 30,008
+     - tmb_tap_epoch: wait after a TAP reset disagrees with the responses owed
+   * - the wait ends in the clock after it starts
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 30,009
+     - tmb_tap_epoch: wait ended with no response retired
+   * - the egress ignores the wait in its stale pick (mutant M62)
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 107,118
+     - tmb_top: TAP response written with no TAP packet injected since the TAP reset for it
+   * - the RTL before the epoch unit, with the session checker added
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 107,118
+     - tmb_top: TAP response written with no TAP packet injected since the TAP reset for it
+
+In ``tap_reset_epoch_wrap`` the fault that never tags fires at the first retire, in the first case.
+The faults at clocks 30,008 and 30,009 fire in the first case of five resets, which passes through
+the wrap, and those at clocks 107,118 and 107,120 in the first case of four resets. The RTL before
+the epoch unit has neither the tag nor the wait, so its copy of the session checker took the packet
+count from the injection's TAP handshake on a first flit (``tap_valid && tap_ready`` with
+``tap_flit.first``) and had its wait input, which feeds only a cover point, tied low. There the
+session assertion fires two clocks before the egress checker's "tmb_egress: port 1 buffer and
+reservations exceed its size", which we saw in a second run with the session assertion reduced to a
+warning.
+
+Of the CI tests that we ran, only ``tap_epoch_wait_host`` keeps two TAP answers owed to one epoch at
+once, and none has a TAP packet ready for the injection while the port waits. A TAP ring packet is
+held in its framer while the root is busy, and a short TAP packet takes about 2,500 clocks to
+arrive, so the wait has normally ended, or the fence still holds the packet, when the packet is
+whole. The M63 copy ran every CI test that we found to reset the TAP (26 runs), and none of them
+tagged a TAP packet during the wait. Two tests of the long list have a TAP packet ready while the
+port waits and kill it, so mutant M63 survives the CI list but not the long list.
+
 Mutants
 -------
 
@@ -765,7 +865,9 @@ first run. The third set (M53 to M60) covers only the lines that the ECC additio
 It was drawn with ``MUTANT_SINCE`` set to the last commit before that addition and ``MUTANT_EXCLUDE``
 leaving out the read snapshot of the syndrome log, whose lines may still change. M61 was not drawn.
 It puts back the egress writer's old flush branch, which sent the writer to its drop state for a TAP
-framer error response that the framer had already withdrawn.
+framer error response that the framer had already withdrawn. M62 and M63 were not drawn either. They
+undo the two holds of the TAP epoch wait: M62 lets the egress pick a ring or root response for the
+TAP as current while the port waits, and M63 lets the arbiter take a TAP packet while it waits.
 
 The drawer leaves out generate loop headers and elaboration checks (a condition followed within two
 lines by ``$error`` or ``$fatal``). Their mutants index past an array or raise the check, so they never
@@ -1010,10 +1112,6 @@ its outcome and processor time, and the number killed, proved equivalent, waived
      - node
      - ``top:small:ecc_log_overflow:1``
      - killed, no placement of the ECC events, writes and commands explains the response to READ_ECC
-   * - M61
-     - root
-     - ``top:small:tap_reset_error_pick_short:1``
-     - killed, checker: tmb_egress: port 1 writer waits on source 3, which has no response in progress
    * - M55
      - node
      - ``top:small:ecc_write_read_next_clock:1``
@@ -1043,6 +1141,15 @@ its outcome and processor time, and the number killed, proved equivalent, waived
      - root
      - ``top:small:tap_reset_error_pick_short:1``
      - killed, checker: tmb_egress: port 1 writer waits on source 3, which has no response in progress
+   * - M62
+     - root
+     - ``top:small:tap_reset_epoch_wrap:1``
+     - killed, checker: tmb_top: TAP response written with no TAP packet injected since the TAP reset
+       for it
+   * - M63
+     - root
+     - ``top:small:tap_reset_epoch_wrap:1``
+     - survived, no CI test has a TAP packet ready while the TAP port waits
 
 - Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
   anything reads it.
@@ -1072,6 +1179,19 @@ were chosen as above, from the small build's ECC tests that pass on the unmutate
 first. M59 sets the sequencer's ECC-view flag in reset. It looked equivalent on reading, since the
 flag is loaded at every start before a test operation uses it, but the wrapper's checker on arrays
 without ECC refuses the flag from the first clock after reset.
+
+M62 and M63 were run alone with ``MUTANT_JOBS=2``, pinned to three cores while other builds shared
+the machine. The run took 1,072 s of wall time. Its unmutated coverage build of the small harness
+and the reference run of ``tap_reset_epoch_wrap`` took 949 s of processor time, which CI spares
+because the test stage has already built that binary. M62 was killed by the session checker in 112 s
+of processor time, 5 s of it for the copy and elaboration, as its copy compiled again only a few
+files and took the rest from ccache. M63 survived in 702 s. Its change removes one expression from
+the design, and Verilator's numbering of its internal temporaries then shifts in the generated
+headers of most modules, so the copy took few objects from ccache and compiled most of the harness
+again. M63 survives every CI test that we found to reset the TAP, as the section on the checkers of
+the TAP epoch describes, so ``make mutants`` fails on it, and the waiver table is full. The
+long-list tests ``tap_epoch_wait_core_reset`` and ``tap_epoch_wait_resets`` kill it on seed 1. On
+the unmutated plain build they take 17 s and 42 s of processor time.
 
 Continuous integration
 ----------------------
