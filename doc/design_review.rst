@@ -287,3 +287,67 @@ written, by reviewers who had only the requirements and that plan.
        and the large build's big array is the product's. The slice testbench runs the two missing shapes.
      - the slice bench's ECC 1R1W latency-1 array of width 72 and plain single-port latency-2 array of
        width 144
+
+TAP epoch wait review
+---------------------
+
+The wait that holds the TAP port after a reset that brings back an epoch still owed was reviewed in the
+same way after its RTL was written, by a reviewer who had only the requirements, the specification and
+the design notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - W1
+     - A TAP ECHO has left its framer in part, stalled on the ring's command credits, when the reset
+       that starts the wait comes. If the wait held its remaining words, the ring's command channel
+       would stop and the wait would never end.
+     - serious
+     - The wait holds a packet only before its first flit is taken. A packet under way finishes, as the
+       specification and the design notes now say.
+     - ``tap_epoch_review_short``, and ``tap_epoch_wait_packet_under_way`` in the long list
+   * - W2
+     - A TAP reset in the clock a packet's first flit is taken could leave the framer and the arbiter
+       disagreeing on whether the packet started, or leave a multicast's merge table entry behind, so
+       that a multicast with the same key after three more resets waits for good.
+     - serious
+     - None needed. The packet store withdraws a first flit not taken in the reset clock, a first flit
+       taken in that clock belongs to the arbiter and carries the old epoch, and the merge table entry
+       is allocated after the take.
+     - ``tap_epoch_review_short``, and ``tap_reset_take_sweep`` in the long list
+   * - W3
+     - The wait works only with exact clock relations: the epoch and the wait change in the same clock,
+       the drop is decided at the pick, the retire carries the response's own epoch, the wait falls on
+       a zero count and not on the event of reaching it, no response is picked in the flush clock, and
+       a TAP command held by the wait alone does not hold the parallel port.
+     - serious
+     - Each holds in the design, which the design notes state. The parallel port is held only while the
+       fence holds a TAP ring command, as before.
+     - the TAP epoch proof (``tap_epoch:check`` in ``make formal``), the epoch checker's assertions,
+       and ``tap_epoch_wait_host``
+   * - W4
+     - A host on the TAP alone cannot tell the wait from a hang, and the specification gives no bound.
+     - minor
+     - The specification states how long the wait lasts and that a further TAP reset ends it unless the
+       next value is owed too. A status bit for the wait would be a new feature and was not added
+       (listed).
+     - ``tap_epoch_wait_host``, and ``tap_epoch_wait_sweep`` and ``tap_epoch_wait_resets`` in the long
+       list
+   * - W5
+     - The specification said the wait lasts until the oldest owed command is answered, which is wrong
+       with two owed commands, named four or eight resets where any multiple of four applies, and did
+       not say that the framer's own error responses are not held.
+     - minor
+     - The text was corrected, and the root command table says "no payload" where a response has none.
+     - the TAP epoch proof, with up to four responses on their way
+   * - W6
+     - The known issues, the test plan, the README and this table still described the wrap as open.
+     - minor
+     - The documents were brought up to date.
+     - not applicable, documents only

@@ -563,8 +563,9 @@ reset or the clock after, and seeds 2 to 6 each do.
        clocks after the fall of ``fuse_select`` at two phases, across the clock in which the NOP is
        taken
    * - ``tap_epoch_wait_nop_past_parallel``
-     - small build, long list, the ECHO cases above with the new session's NOP written during the
-       wait, while the parallel port's RUN_RA commands are still injected past it
+     - small build, the ECHO cases above with the new session's NOP written during the wait, while
+       the parallel port's RUN_RA commands are still injected past it (seed 1 in CI, seed 2 in the
+       long list)
    * - ``tap_epoch_wait``, ``tap_epoch_wait_short``
      - small build (the short test on the large build too), a FUSE_PROGRAM from the TAP with the fuse
        macro busy for 1,200 ``fuse_clk`` periods per word, and one to nine TAP resets while the root

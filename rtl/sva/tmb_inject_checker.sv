@@ -17,6 +17,7 @@ module tmb_inject_checker
     input logic                       tap_ready,
     input flit_t                      tap_flit,
     input logic                       tap_hold,
+    input logic                       tap_epoch_wait,
     input logic                       parallel_hold,
     input logic                       b_root_valid,
     input logic                       root_ready,
@@ -99,7 +100,7 @@ module tmb_inject_checker
   assign parallel_start = parallel_valid && parallel_ready && parallel_flit.first;
   assign tap_start = tap_valid && tap_ready && tap_flit.first;
   assign parallel_free = parallel_valid && parallel_flit.first && !parallel_hold;
-  assign tap_free = tap_valid && tap_flit.first && !tap_hold;
+  assign tap_free = tap_valid && tap_flit.first && !tap_hold && !tap_epoch_wait;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -333,6 +334,7 @@ bind tmb_inject tmb_inject_checker #(
     .tap_ready     (tap_ready),
     .tap_flit      (tap_flit),
     .tap_hold      (tap_hold),
+    .tap_epoch_wait(tap_epoch_wait),
     .parallel_hold (parallel_hold),
     .b_root_valid  (b_root_valid),
     .root_ready    (root_ready),
