@@ -273,6 +273,21 @@ Tests
 Weaknesses found by reading or by probes
 ----------------------------------------
 
+- A host on the TAP alone cannot tell the TAP port's wait after an epoch wrap from a hang. Its
+  packets are held and PACKET returns no word until the owed commands have been answered, and only
+  the parallel port can read ``stale_drops`` meanwhile. The specification states how long the wait
+  lasts and that a further TAP reset ends it unless the next value is owed too. A STATUS bit for the
+  wait would be a new feature and was not added.
+- The tests of the wait fill the TAP framer only up to its first reservation that does not fit,
+  never its 68-word packet store. Whether the port waits after five to nine resets is told from
+  ``stale_drops`` alone, because the fence of a running root command holds new TAP packets in either
+  case. The CI test that sends packets during the wait needs the old command to outlast about 20
+  PACKET scans, and fails, with a message, if a slower TCK leaves too few.
+- The harness cannot see the injection. ``tap_epoch_wait_packet_under_way`` derives from timing that
+  its TAP ECHO was leaving its framer at the reset, and an answer owed at a node lasts only about
+  3,000 clocks, so in that test the reset that starts the wait brings back the stalled ECHO's own
+  epoch. The CI form of the reset sweep across the take covers 10 to 13 clocks after the fall of
+  ``fuse_select``. The long form covers -12 to +30 clocks and +240.
 - A TAP packet that fails its check in the last clocks before a TAP reset counts in its error
   counter, but the reset drops its error response in the framer, and neither ``stale_drops`` nor
   ``reset_drops`` counts it. In a sweep on the small build this happened for a ``trst_n`` falling 3.5
