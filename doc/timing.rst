@@ -161,12 +161,13 @@ Results
 -------
 
 The large build's figures come from one run of ``make synth-large`` with ``SYNTH_THREADS=2`` on the
-current RTL. The small build's figures come from the synthesis step of ``make pnr`` on 3 threads (see
-Layout). A separate run of ``make synth-small`` with ``SYNTH_THREADS=2`` wrote an identical netlist
-and unit table, and its times and peak memory are the ones given below. The three runs shared the
-machine with other jobs, at a load of 10 to 23. Slacks are in ps, from the unit table. The
-redundancy analysis and the syndrome log have no instance name of their own in the table, so their
-endpoints are counted as glue.
+current RTL, with the TAP epoch mend. The small build's figures come from the synthesis step of
+``make pnr`` on 3 threads (see Layout). A separate run of ``make synth-small`` with
+``SYNTH_THREADS=2`` wrote an identical netlist and unit table, and its times and peak memory are the
+ones given below. The three runs shared the machine with other jobs, at a load of about 10 to 20, and
+the large build's run began while the equivalence jobs of ``make pnr`` were still running. Slacks are
+in ps, from the unit table. The redundancy analysis and the syndrome log have no instance name of
+their own in the table, so their endpoints are counted as glue.
 
 .. list-table:: Worst setup slack per unit
    :header-rows: 1
@@ -177,79 +178,79 @@ endpoints are counted as glue.
      - small slack
      - small failing / endpoints
    * - framer
-     - 177.8
+     - 145.0
      - 0 / 5,707
-     - 133.5
+     - 141.7
      - 0 / 5,707
    * - inject
-     - 559.9
-     - 0 / 266
-     - 445.4
-     - 0 / 266
+     - 290.0
+     - 0 / 291
+     - 531.8
+     - 0 / 291
    * - merge
-     - 685.5
+     - 677.9
      - 0 / 1,538
-     - 639.3
+     - 708.5
      - 0 / 1,536
    * - egress
-     - 232.5
-     - 0 / 8,724
-     - 216.7
-     - 0 / 8,724
+     - 187.4
+     - 0 / 8,727
+     - 198.4
+     - 0 / 8,727
    * - root_ctrl
-     - 897.6
+     - 831.2
      - 0 / 816
-     - 1,051.4
+     - 862.4
      - 0 / 706
    * - power_sched
-     - 423.5
+     - 459.9
      - 0 / 2,782
-     - 941.2
+     - 905.5
      - 0 / 360
    * - repair_ctrl
-     - 293.2
+     - 237.4
      - 0 / 4,294
-     - 200.0
+     - 203.6
      - 0 / 2,154
    * - tap
-     - 2,077.8
+     - 2,079.1
      - 0 / 171
-     - 2,080.1
+     - 2,079.6
      - 0 / 171
    * - tap_bridge
-     - 1,025.5
+     - 949.8
      - 0 / 784
-     - 886.6
+     - 1,010.8
      - 0 / 784
    * - ring_router
-     - 160.0
+     - 258.8
      - 0 / 31,083
-     - 215.3
+     - 367.5
      - 0 / 7,623
    * - node_ctrl
-     - 508.9
+     - 465.5
      - 0 / 55,584
-     - 688.6
-     - 0 / 13,732
+     - 785.8
+     - 0 / 13,730
    * - fail_capture
-     - 404.0
+     - 281.4
      - 0 / 73,792
-     - 563.2
+     - 554.1
      - 0 / 11,812
    * - march_seq
-     - 404.0
+     - 210.6
      - 0 / 14,304
-     - 759.7
+     - 542.0
      - 0 / 3,544
    * - mem_wrap
-     - 256.5
+     - 354.7
      - 0 / 98,512
-     - 335.0
+     - 343.4
      - 0 / 38,488
    * - glue
-     - 176.3
+     - 200.6
      - 0 / 75,696
-     - 220.1
+     - 257.3
      - 0 / 29,148
 
 The worst paths of the TAP are crossings from the core clock, which are held to one core period.
@@ -261,83 +262,84 @@ The worst paths of the TAP are crossings from the core clock, which are held to 
      - large
      - small
    * - cells, registers and macros included
-     - 1,539,785
-     - 518,128
+     - 1,541,898
+     - 517,719
    * - registers
-     - 341,103
-     - 123,805
+     - 341,131
+     - 123,831
    * - macros
      - 208
      - 8
    * - area (um²)
-     - 667,241
-     - 100,571
+     - 667,511
+     - 100,551
    * - worst slack, unit table (ps)
-     - 160.0
-     - 133.5
+     - 145.0
+     - 141.7
    * - total negative slack, unit table (ps)
      - 0.0
      - 0.0
    * - worst slack, layout estimate (ps)
-     - 19.7
-     - 11.2
+     - 10.0
+     - 24.8
    * - wall time of the make target
-     - 10 min 25 s
-     - 3 min 28 s
+     - 18 min 50 s
+     - 6 min 14 s
    * - processor time of synthesis (s)
-     - 398
-     - 126
+     - 663
+     - 224
    * - processor time of the make target (s)
-     - 623
-     - 186
+     - 950
+     - 311
    * - peak memory of synthesis (GB)
-     - 4.3
-     - 1.5
+     - 4.2
+     - 1.6
 
 Both builds meet the clock of 2,353 ps in the unit table, with no failing endpoint. The worst path of
-the large build is in the command buffer of the ring router of node 11, from its forward index to
-``forward_packets[4]``, and that of the small build is the TAP framer's CRC, from the staged word to
-``tap_framer.crc[19]``. The latest path of synthesis's layout estimate is the ECC decode of node 1 in
-both builds, from ``spare_select`` to a status bit of the decode register. The registered port holds
+both builds is the parallel framer's CRC, from the staged word to ``parallel_framer.crc[21]`` in the
+large build and to ``parallel_framer.crc[19]`` in the small one. The latest path of synthesis's layout
+estimate is the ECC decode of node 9 in the large build and of node 3 in the small one, from
+``spare_select`` to a status bit of the decode register. The registered port holds
 are endpoints of the injection and keep at least the slack of its row.
 
 The processor time and peak memory of synthesis are the figures the tool reports once the netlist is
 written, and the make target spends the rest of its time on the unit table and its path reports. For
-the make targets, ``time`` reported 618 s of user and 5 s of system time in the large build and 185 s
-and 1.5 s in the small one, and no peak memory. In ``make pnr``, synthesis of the small build with its
-stages and the RTL reference for equivalence checking took 213 s of processor time and 3.2 GB at its
+the make targets, ``time`` reported 942 s of user and 8 s of system time in the large build and 307 s
+and 3.2 s in the small one, and no peak memory. In ``make pnr``, synthesis of the small build with its
+stages and the RTL reference for equivalence checking took 322 s of processor time and 3.0 GB at its
 peak.
 
-The 200 worst endpoints of the large build reach 335.5 ps. They are 58 bits of the summaries of three
-redundancy intakes (267.0 ps and up) and 23 bits of the repair controller's signature, all from the
-fuse port's read code (300.5 ps and up). The rest are 53 bits of the syndrome logs' counts and event
-numbers, most of them from the node controller's payload register, 32 CRC bits of the two framers, 16
-bits of two ring routers' command buffers and credits, all from their forward index, 12 more bits of
-the repair controller, all from its word index, 4 bits of an ECC decode register and 2 CRC bits of the
-egress, each group led by the worst endpoint of its row in the table. The 200 worst endpoints of the
-small build reach 323.6 ps. They are 74 bits of the repair controller's signature, all from the fuse
-port's read code (271.3 ps and up), 29 bits of the TAP framer's packet store output from the
-injection's flit register (284.6 ps and up) and 19 bits of one packet store word from the framer's
-idle count (323.5 ps and up). The rest are 29 CRC bits of the two framers, 24 bits of the syndrome
-logs' counts and event numbers, 12 more bits of the repair controller, all from its word index, 7 CRC
-bits of the egress and 6 bits of two ring routers' command buffers, each group led by the worst
-endpoint of its row in the table.
+The 200 worst endpoints of the large build reach 277.4 ps. They are 142 bits of the summaries of the
+redundancy intakes of slot 2 in nodes 1 and 7, all from the intake's second stage (209.9 ps and up).
+The rest are 22 bits of the syndrome logs' counts and event numbers, the counts from the node
+controller's payload register and the event numbers from a march sequencer's operation index, 18 CRC
+bits of the two framers, 11 bits of the repair controller, all from its word index, 5 CRC bits of the
+egress, one bit of a march sequencer's pause count and one bit of a ring router's command buffer, each
+group led by the worst endpoint of its row in the table. The 200 worst endpoints of the small build
+reach 367.1 ps. They are 87 bits of the repair controller's signature, all from the fuse port's read
+code (341.9 ps and up). The rest are 46 CRC bits of the two framers, 21 CRC bits of the egress, 19
+bits of the syndrome logs' counts and event numbers, 12 more bits of the repair controller, all from
+its word index, and 2 status bits of an ECC decode register, each group led by the worst endpoint of
+its row in the table, then 9 bits of a scan node's shift index (337.5 ps) and 4 bits of one redundancy
+intake's summary (360.4 ps).
 
 The ECC arrays (slot 2 of every node) add the longest new paths of the memory wrapper:
 
 - The functional read decode. The worst endpoint of the memory wrapper in both builds is a status bit
   of the ECC decode register, reached from the spare-row select (``spare_select``) through the read
-  steering and the decoder. All but two of the wrapper's 20 worst endpoints are decode register bits
-  in the large build, the 20th with 428.5 ps, and all 20 in the small build, the 20th with 547.6 ps.
+  steering and the decoder. 17 of the wrapper's 20 worst endpoints are decode register bits in the
+  large build, and all 20 in the small build, the 20th with 542.5 ps.
 - The write into an ECC array, from the functional write data through the write data select, the
-  encoder and the column selects to the write data of a main RAM macro. In the large build two of the
-  wrapper's 20 worst endpoints are such macro inputs (bit 28 of two macros of node 14, 352.8 ps), and
-  in the small build none is. After routing these are the worst setup paths from the core inputs,
-  and the worst setup paths of the small build at ``BC`` (see Layout).
-- The syndrome log. Its worst endpoint in the large build is a bit of the count of events that slot 2
-  of node 6 could not log, reached from the node controller's payload register over 22 cells. In the
-  small build it is the count of entries returned by a READ_ECC, from the same register. After
-  routing this count has the worst setup slack of the small build at ``WC``.
+  encoder and the column selects to the write data of a main RAM macro. In the large build three of
+  the wrapper's 20 worst endpoints are such macro inputs (bits 19, 21 and 22 of one macro of node 7,
+  435.2 ps, from the functional write strobe through the encoder's error injection), and in the small
+  build none is. After routing these are the worst setup paths from the core inputs, and the worst
+  setup paths of the small build at ``BC`` (see Layout).
+- The syndrome log. Its worst endpoint in the large build is a bit of the next event number of the
+  log of node 8, reached from the operation index of a march sequencer over 41 cells. In the small
+  build it is the count of entries returned by a READ_ECC, from the node controller's payload
+  register. After routing three bits of this count are among the ten worst setup endpoints of the
+  small build at ``WC``.
 
 .. list-table:: Worst path per unit, large build
    :header-rows: 1
@@ -348,80 +350,80 @@ The ECC arrays (slot 2 of every node) add the longest new paths of the memory wr
      - start
      - end
    * - framer
-     - 177.8
-     - 16
-     - ``tap_framer.staged[6]``
-     - ``tap_framer.crc[19]``
-   * - inject
-     - 559.9
-     - 21
-     - ``inject.a_flit[12]``
-     - ``inject.lock_valid``
-   * - merge
-     - 685.5
+     - 145.0
      - 15
-     - ``inject.a_flit[12]``
-     - ``merge.entry[5][26]``
+     - ``parallel_framer.staged[0]``
+     - ``parallel_framer.crc[21]``
+   * - inject
+     - 290.0
+     - 22
+     - ``inject.b_flit[34]``
+     - ``inject.class_root``
+   * - merge
+     - 677.9
+     - 16
+     - ``inject.b_flit[34]``
+     - ``merge.entry_complete[7]``
    * - egress
-     - 232.5
-     - 17
-     - ``egress.g_port[1].crc[4]``
-     - ``egress.g_port[1].crc[22]``
+     - 187.4
+     - 18
+     - ``egress.g_port[1].crc[0]``
+     - ``egress.g_port[1].crc[19]``
    * - root_ctrl
-     - 897.6
-     - 13
-     - ``inject.outstanding[5]``
-     - ``root_ctrl.idle_words[32]``
+     - 831.2
+     - 12
+     - ``inject.outstanding[6]``
+     - ``root_ctrl.idle_words[42]``
    * - power_sched
-     - 423.5
+     - 459.9
      - 13
-     - ``root_ctrl.rank_write_index[0]``
-     - ``power_sched.g_beats[7].g_pair[59].lower_first``
+     - ``root_ctrl.rank_write``
+     - ``power_sched.g_beats[27].g_pair[35].lower_first``
    * - repair_ctrl
-     - 293.2
-     - 23
-     - ``repair_ctrl.word_index[4]``
-     - ``repair_ctrl.state[2]``
+     - 237.4
+     - 21
+     - ``repair_ctrl.word_index[1]``
+     - ``repair_ctrl.word_index[5]``
    * - tap
-     - 2,077.8
-     - 4
-     - ``tap_bridge.outbound_fifo.storage[5][24]``
-     - ``tap.dr_shift[26]``
+     - 2,079.1
+     - 5
+     - ``tap_bridge.outbound_fifo.storage[7][22]``
+     - ``tap.dr_shift[24]``
    * - tap_bridge
-     - 1,025.5
-     - 19
-     - ``core_reset.chain[1]``
+     - 949.8
+     - 16
+     - ``tap_bridge.tap_reset_sync.stage[1]``
      - ``tap_bridge.outbound_answers[3]``
    * - ring_router
-     - 160.0
-     - 26
-     - ``g_node[11].node.router.cmd_buffer.forward_index[5]``
-     - ``g_node[11].node.router.cmd_buffer.forward_packets[4]``
+     - 258.8
+     - 20
+     - ``g_node[3].node.scan.fill_slot``
+     - ``g_node[3].node.router.cmd_buffer.forward_lead[5]``
    * - node_ctrl
-     - 508.9
-     - 12
-     - ``core_reset.chain[1]``
-     - ``g_node[9].node.ctrl.elements[132]``
+     - 465.5
+     - 11
+     - ``g_node[6].node.ctrl.request_opcode[4]``
+     - ``g_node[6].node.ctrl.elements[256]``
    * - fail_capture
-     - 404.0
-     - 14
-     - ``g_node[4].node.g_slice[0].wrapper.compare.cmp.main_fail``
-     - ``g_node[4].node.fail_capture.g_slot[0].slot.feedback.free_slots[3]``
+     - 281.4
+     - 15
+     - ``g_node[13].node.g_slice[2].wrapper.compare.cmp.valid``
+     - ``g_node[13].node.fail_capture.g_slot[2].slot.feedback.free_slots[3]``
    * - march_seq
-     - 404.0
-     - 18
-     - ``g_node[10].node.g_slice[2].sequencer.state[2]``
-     - ``g_node[10].node.g_slice[2].sequencer.pause_left[0]``
+     - 210.6
+     - 20
+     - ``g_node[12].node.g_slice[0].sequencer.op_index[1]``
+     - ``g_node[12].node.g_slice[0].sequencer.pause_left[22]``
    * - mem_wrap
-     - 256.5
-     - 22
-     - ``g_node[1].node.g_slice[2].wrapper.spare_select``
-     - ``g_node[1].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[8]``
+     - 354.7
+     - 23
+     - ``g_node[7].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[7].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
    * - glue
-     - 176.3
-     - 22
-     - ``g_node[6].node.ctrl.payload[4]``
-     - ``g_node[6].node.ecc_log.g_slot[2].g_ecc.not_logged_count[11]``
+     - 200.6
+     - 41
+     - ``g_node[8].node.g_slice[0].sequencer.op_index[0]``
+     - ``g_node[8].node.ecc_log.next_number[14]``
 
 .. list-table:: Worst path per unit, small build
    :header-rows: 1
@@ -432,80 +434,80 @@ The ECC arrays (slot 2 of every node) add the longest new paths of the memory wr
      - start
      - end
    * - framer
-     - 133.5
-     - 17
-     - ``tap_framer.staged[0]``
-     - ``tap_framer.crc[19]``
+     - 141.7
+     - 13
+     - ``parallel_framer.staged[0]``
+     - ``parallel_framer.crc[19]``
    * - inject
-     - 445.4
-     - 21
-     - ``inject.a_flit[11]``
-     - ``inject.a_flit[2]``
+     - 531.8
+     - 25
+     - ``inject.b_flit[36]``
+     - ``inject.tap_epochs.epoch_wait``
    * - merge
-     - 639.3
-     - 21
-     - ``egress.g_port[0].source[0]``
-     - ``merge.out_flit[7]``
+     - 708.5
+     - 17
+     - ``egress.g_port[1].source[0]``
+     - ``merge.out_flit[28]``
    * - egress
-     - 216.7
-     - 18
+     - 198.4
+     - 17
      - ``egress.g_port[0].crc[0]``
      - ``egress.g_port[0].crc[19]``
    * - root_ctrl
-     - 1,051.4
+     - 862.4
      - 13
      - ``inject.outstanding[5]``
-     - ``root_ctrl.rank_write_data[0]``
+     - ``root_ctrl.idle_words[0]``
    * - power_sched
-     - 941.2
+     - 905.5
      - 12
      - ``root_ctrl.rank_write_index[1]``
-     - ``power_sched.g_beats[2].g_pair[11].lower_first``
+     - ``power_sched.g_beats[2].g_pair[10].lower_first``
    * - repair_ctrl
-     - 200.0
-     - 23
+     - 203.6
+     - 25
      - ``repair_ctrl.word_index[2]``
-     - ``repair_ctrl.word_index[2]``
+     - ``repair_ctrl.word_index[3]``
    * - tap
-     - 2,080.1
+     - 2,079.6
      - 3
-     - ``tap_bridge.outbound_fifo.storage[0][23]``
-     - ``tap.dr_shift[25]``
+     - ``tap_bridge.outbound_fifo.storage[0][22]``
+     - ``tap.dr_shift[24]``
    * - tap_bridge
-     - 886.6
-     - 11
-     - ``core_reset.chain[1]``
-     - ``tap_bridge.outbound_fifo.storage[0][4]``
+     - 1,010.8
+     - 9
+     - ``tap_bridge.tap_reset_sync.stage[1]``
+     - ``tap_bridge.outbound_fifo.storage[5][4]``
    * - ring_router
-     - 215.3
+     - 367.5
      - 28
-     - ``g_node[1].node.router.cmd_buffer.forward_index[4]``
-     - ``g_node[1].node.router.cmd_buffer.forward_packets[4]``
+     - ``g_node[1].node.router.cmd_buffer.forward_index[1]``
+     - ``g_node[1].node.router.cmd_buffer.forward_lead[5]``
    * - node_ctrl
-     - 688.6
-     - 19
-     - ``g_node[0].node.ctrl.payload[4]``
-     - ``g_node[0].node.ctrl.run_flags[68]``
+     - 785.8
+     - 23
+     - ``g_node[3].node.ctrl.request_slots[0]``
+     - ``g_node[3].node.ctrl.verdict_length[4]``
    * - fail_capture
-     - 563.2
+     - 554.1
      - 28
-     - ``g_node[0].node.g_slice[2].wrapper.compare.cmp.main_fail``
-     - ``g_node[0].node.fail_capture.g_slot[2].slot.fail_rows[14]``
+     - ``g_node[2].node.g_slice[2].wrapper.compare.cmp.main_fail``
+     - ``g_node[2].node.fail_capture.g_slot[2].slot.fail_rows[14]``
    * - march_seq
-     - 759.7
-     - 21
-     - ``g_node[1].node.g_slice[1].sequencer.op_index[0]``
-     - ``g_node[1].node.g_slice[1].sequencer.next_word[0]``
+     - 542.0
+     - 22
+     - ``g_node[3].node.g_slice[0].sequencer.op_index[0]``
+     - ``g_node[3].node.g_slice[0].sequencer.next_word[19]``
    * - mem_wrap
-     - 335.0
+     - 343.4
      - 20
-     - ``g_node[1].node.g_slice[2].wrapper.spare_select``
-     - ``g_node[1].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
+     - ``g_node[3].node.g_slice[2].wrapper.spare_select``
+     - ``g_node[3].node.g_slice[2].wrapper.g_ecc_read.decoder.decode_status[9]``
    * - glue
-     - 220.1
-     - 29
-     - ``g_node[3].node.ctrl.payload[1]``
-     - ``g_node[3].node.ecc_log.ctrl.entries_returned[1]``
+     - 257.3
+     - 27
+     - ``g_node[2].node.ctrl.payload[1]``
+     - ``g_node[2].node.ecc_log.ctrl.entries_returned[1]``
 
 Twelve paths missed the clock in earlier runs and were fixed in the RTL.
 
@@ -552,13 +554,13 @@ A run is repeatable, but the slack of one unit moves by up to about 450 ps when 
 changes, because the worst paths run through nets of high fan-out, which the unit table leaves
 unbuffered, or through adders and XOR trees that one run maps into slow chains. A slack within about
 450 ps of zero is therefore not settled by one RTL state, and a change of the constraints redraws
-the netlist in the same way. In the large build this holds for every unit but the injection, the
-merge, the root controller, the node controller, the TAP and the TAP bridge. In the small build it
+the netlist in the same way. In the large build this holds for every unit but the merge, the root
+controller, the power scheduler, the node controller, the TAP and the TAP bridge. In the small build it
 holds for the framer, the repair controller, the ring router, the egress, the syndrome log in the glue
-row, the memory wrapper and the injection.
+row and the memory wrapper.
 
-Depth counts the cells after the launching register. The netlist before layout also has 8,936 nets
-over the library's slew limit and 221 over its capacitance limit in the large build (2,795 and 66 in
+Depth counts the cells after the launching register. The netlist before layout also has 8,828 nets
+over the library's slew limit and 241 over its capacitance limit in the large build (2,784 and 61 in
 the small build), all of them left to layout's buffering.
 
 Not yet run
@@ -585,10 +587,10 @@ described with the tools.
 Results after routing
 ~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make pnr PNR_CORES=3`` as one command, on the current RTL.
-It shared the machine with other jobs, at a load of 10 to 23. In one build folder it ran synthesis,
-the layout to ``finish`` with the GDS merge, the report, and then the two jobs of equivalence, one
-after the other. The synthesized netlist is the small build's under Results above. The timing
+The figures below come from one run of ``make pnr PNR_CORES=3`` as one command, on the current RTL
+with the TAP epoch mend. It shared the machine with other jobs, at a load of about 10 to 20
+throughout. In one build folder it ran synthesis, the layout to ``finish`` with the GDS merge, the
+report, and then the two jobs of equivalence, one after the other. The synthesized netlist is the small build's under Results above. The timing
 figures come from the final report on the extracted parasitics.
 
 .. list-table:: Small build after routing
@@ -598,31 +600,31 @@ figures come from the final report on the extracted parasitics.
      - value
      - target
    * - instances, fill and tap cells included
-     - 1,417,272
+     - 1,416,512
      - 
    * - cell area, fill excluded
-     - 104,534 um²
+     - 104,316 um²
      - 
    * - utilization
-     - 41.5%
+     - 41.4%
      - 
    * - worst setup slack at ``WC``
-     - +813.97 ps
+     - +776.83 ps
      - no negative slack
    * - worst hold slack at ``WC``
-     - +30.42 ps
+     - +40.50 ps
      - no negative slack
    * - worst setup slack at ``BC``
-     - +1,349.77 ps
+     - +1,344.30 ps
      - no negative slack
    * - worst hold slack at ``BC``
-     - +18.62 ps
+     - +18.89 ps
      - no negative slack
    * - router DRC violations
      - 0
      - 0
    * - unrouted nets
-     - 0 of 548,257
+     - 0 of 548,158
      - 0
    * - ports without a minimum or maximum delay, untimed endpoints
      - 0
@@ -634,21 +636,20 @@ figures come from the final report on the extracted parasitics.
      - proved
      - proved
 
-Nine of the ten worst setup endpoints of ``clk`` at ``WC`` are bits of the syndrome logs of nodes 3
-and 1 (the count of entries returned by a READ_ECC and the log count). The worst of them,
-``ecc_log.ctrl.entries_returned[1]`` of node 3, is reached from the log's head number through two
-chains of full adders. The tenth is ``repair_ctrl.word_index[2]`` with 845.59 ps. At ``BC`` the worst
-setup endpoint is bit 34 of the write data of a main RAM macro of slot 2 in node 2, where the array is
-protected by ECC, reached from the input ``func_write_data[1499]`` through the encoder. The worst
-endpoint of the netlist in synthesis, ``tap_framer.crc[19]``, is not among the ten worst endpoints of
-``clk`` at ``WC`` after routing. The worst hold endpoint at ``WC`` is ``scan.step_out[1]`` of node 2,
-from the input ``scan_out[17]``, and on ``tck`` the worst keeps 96.40 ps. At ``BC`` the worst hold
-endpoint is a bit of the expected background in the compare of slot 2 in node 3, from the march
-sequencer's background register, and on ``tck`` it is ``tap_bridge.snapshot[16]`` (+19.67 ps). The
-tree of ``clk`` has 123,388 sinks. After routing its rising edge reaches the registers and macros
-339.4 to 546.3 ps after the clock port at ``WC`` and 201.1 to 320.3 ps at ``BC``. The reference pin of
-the core port delays sits at 478.9 to 502.6 ps at ``WC`` and 283.1 to 296.1 ps at ``BC``, in the upper
-half of that range.
+Seven of the ten worst setup endpoints of ``clk`` at ``WC`` are bits of the repair controller's word
+index and failure status. The worst of them, ``repair_ctrl.word_index[3]``, is reached from the word
+index itself. The other three, from 803.52 ps, are bits of the count of entries returned by a READ_ECC
+in node 0. At ``BC`` the worst setup endpoint is bit 33 of the write data of a main RAM macro of slot 2
+in node 1, where the array is protected by ECC, reached from the input ``func_write_data[920]`` through
+the encoder. The worst endpoint of the netlist in synthesis, ``parallel_framer.crc[19]``, is not among
+the ten worst endpoints of ``clk`` at ``WC`` after routing. The worst hold endpoint at ``WC`` is bit 12
+of the output register of the main RAM of slot 2 in node 3 (``main_data[12]``), and on ``tck`` the
+worst keeps 94.06 ps. At ``BC`` the worst hold endpoint is bit 29 of the second stage of the fail FIFO
+of slot 0 in node 1, from the compare's spare-row syndrome, and on ``tck`` it is
+``tap.captured_in_ready`` (+19.54 ps). The tree of ``clk`` has 123,414 sinks. After routing its rising
+edge reaches the registers and macros 283.0 to 503.4 ps after the clock port at ``WC`` and 174.7 to
+297.7 ps at ``BC``. The reference pin of the core port delays sits at 456.1 to 478.8 ps at ``WC`` and
+265.9 to 278.3 ps at ``BC``, in the upper half of that range.
 
 .. list-table:: Worst core port paths after routing (ps)
    :header-rows: 1
@@ -657,32 +658,32 @@ half of that range.
      - ``WC``
      - ``BC``
    * - input setup
-     - +860.76
-     - +1,349.77
+     - +833.13
+     - +1,344.30
    * - input hold
-     - +30.42
-     - +30.90
+     - +44.13
+     - +30.77
    * - output setup
-     - +1,046.85
-     - +1,472.03
+     - +1,043.52
+     - +1,465.08
    * - output hold
-     - +108.15
-     - +34.95
+     - +99.72
+     - +37.03
 
-After the clock tree no endpoint was short of setup, with 653.8 ps to spare. The setup repair sizes
-cells for area as well as slack, so it still resized 10,490 cells, replaced 2,219 buffers by 1,184 new
-ones, swapped the pins of 686 cells and rebuilt 814 cones of logic, and left 805.3 ps. The hold repair
-then found 702 endpoints short of the hold margin (worst -15.5 ps) and inserted 1,062 hold buffers.
-After global routing no endpoint missed setup, with 807.5 ps to spare. The setup repair there was
-taken back, because timed in full it ended worse than it began. 150 endpoints were short of the hold
-margin but none below zero (worst +10.9 ps), and the repair inserted 723 more hold buffers and resized
-225 cells.
+After the clock tree no endpoint was short of setup, with 587.5 ps to spare by the repair's own
+reckoning. The setup repair sizes cells for area as well as slack, so it still resized 9,279 cells,
+replaced 2,844 buffers by 942 new ones, swapped the pins of 675 cells and rebuilt 788 cones of logic,
+and left 748.9 ps. The hold repair then found 713 endpoints short of the hold margin (worst -16.4 ps)
+and inserted 1,030 hold buffers. After global routing no endpoint missed setup, with 740.8 ps to spare.
+The setup repair there resized 2,270 cells and swapped the pins of 539, and left 765.0 ps. 210
+endpoints were short of the hold margin but none below zero (worst +5.5 ps), and the repair inserted
+960 more hold buffers and resized 240 cells.
 
 Both equivalence jobs passed with exit 0. They leave the registers free rather than pairing them one
 to one, do not look for glitches on clocks and resets, and compare the 8 macros at their pins. The
 synthesized netlist was proved against the RTL on 2 threads, with an X of the RTL free to take any
-value and the stages of synthesis as hints, and took 12.1 GB of memory at its peak. The routed
-netlist was proved against the synthesized one with 1.7 GB at its peak. Together they prove the
+value and the stages of synthesis as hints, and took 12.3 GB of memory at its peak. The routed
+netlist was proved against the synthesized one with 1.8 GB at its peak. Together they prove the
 routed netlist equal to the RTL.
 
 .. list-table:: Wall time of each step (s)
@@ -691,34 +692,35 @@ routed netlist equal to the RTL.
    * - step
      - time
    * - synthesis with its stages and reference
-     - 153
+     - 197
    * - netlist read, floorplan, macros, taps and power grid
-     - 59
+     - 53
    * - global placement
-     - 127
+     - 593
    * - resizing and detailed placement
-     - 103
+     - 422
    * - clock tree and its repair
-     - 235
+     - 605
    * - global routing and its repair
-     - 102
+     - 380
    * - detailed routing
-     - 162
+     - 520
    * - fill and final report
-     - 110
+     - 317
    * - GDS merge
-     - 73
+     - 170
    * - layout in all, steps above from the netlist read on
-     - 1,052
+     - 3,226
    * - equivalence, synthesized netlist against the RTL
-     - 456
+     - 745
    * - equivalence, routed netlist against the synthesized one
-     - 46
+     - 65
 
-The layout steps above take 972.1 s together. The rest of the layout's time is spent between them, in
-the make rules and the setup of the GDS merge. The whole command took 28 min 28 s (1,708 s) of wall
-time, 1,707 s of it in its four timed steps, and ``time`` reported 2,267 s of user and 158 s of
-system time.
+The layout steps above take 3,061.0 s together. The rest of the layout's time is spent between them,
+in the make rules and the setup of the GDS merge. The whole command took 70 min 36 s (4,236 s) of wall
+time, 4,233 s of it in its four timed steps, and ``time`` reported 3,442 s of user and 206 s of system
+time. On the loaded machine the steps got far less than the share of three threads. Global placement,
+for one, had 371 s of processor time in its 565 s of wall time.
 
 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
