@@ -34,13 +34,14 @@ Sign-off not complete
 
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
-  The routed block keeps 30.90 ps of input hold and 34.95 ps of output hold at ``BC``, so the chip's
+  The routed block keeps 30.77 ps of input hold and 37.03 ps of output hold at ``BC``, so the chip's
   tree may bring the clock of the launching flops outside at most that much earlier than the reference
   leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
   and that bound has not been checked.
-- The proof of the synthesized netlist against the RTL took 456 s and 12.1 GB of memory in the last
-  ``make pnr``, 458 s and 12.2 GB in the run before, 219 s and 12.2 GB two runs before, 355 s and
-  11.9 GB three runs before, and 1,283 s and 12.7 GB four runs before. An earlier run ended with no answer after 4,000 s on a loaded
+- The proof of the synthesized netlist against the RTL took 745 s and 12.3 GB of memory in the last
+  ``make pnr``, on a machine at a load of about 10 to 20, 456 s and 12.1 GB in the run before, 458 s
+  and 12.2 GB two runs before, 219 s and 12.2 GB three runs before, 355 s and 11.9 GB four runs
+  before, and 1,283 s and 12.7 GB five runs before. An earlier run ended with no answer after 4,000 s on a loaded
   machine, when its guide through the synthesis stages passed its share of time, memory or disk. We
   did not find which, so the proof can end open again on a busy machine, and ``make pnr`` then fails.
 - After the latest changes to the march sequencer, the egress and the TAP bridge, ``make
@@ -305,9 +306,9 @@ Weaknesses found by reading or by probes
   before it uses the design's own CRC function, so it checks when the word is written and not the
   polynomial, which the harness checks against zlib on every packet. It has not been shown to fail on
   a planted fault.
-- Synthesis's estimate of the layout leaves 19.7 ps of the clock in the large build and 11.2 ps in
+- Synthesis's estimate of the layout leaves 10.0 ps of the clock in the large build and 24.8 ps in
   the small build (``make synth-large``, ``make synth-small``), on the ECC decode in both. The small
-  build's layout meets the clock with 813.97 ps at ``WC``, but the large build is not laid out.
+  build's layout meets the clock with 776.83 ps at ``WC``, but the large build is not laid out.
 - The specification gives ``port_in_ready`` as low from the second rising edge of ``clk`` after
   ``rst_n`` falls. The reset synchronizer sets its output asynchronously, so ready falls as soon as
   ``rst_n`` falls, which is within that bound.
@@ -323,8 +324,8 @@ Weaknesses found by reading or by probes
   after a read.
 - STOP's decode depends on each sequencer's issue and last-operation signals in one clock, about 20 to
   24 cells from the sequencer's registers to the node controller's stop pulse and verdict registers.
-  On the current RTL every node controller endpoint has at least 508.9 ps of slack in the large build
-  and 688.6 ps in the small build (``make synth-large``, ``make synth-small``).
+  On the current RTL every node controller endpoint has at least 465.5 ps of slack in the large build
+  and 785.8 ps in the small build (``make synth-large``, ``make synth-small``).
 - The TAP's capture limits (a snapshot at most 12 rising TCK edges old, STATUS zero for at most 32
   edges after a reset ends) were derived by hand, allowing one edge for each synchronizer to settle.
   The TAP bench sees at most 8 and 19 edges, so a change that adds up to 4 edges would not fail it.

@@ -148,8 +148,8 @@ with no recorded figure says so.
 
 | result | target | measured | make target |
 |---|---|---|---|
-| core clock, synthesis of both builds at full size, slow corner | 425 MHz (2,353 ps), no negative setup slack | met: worst setup slack +133.5 ps in the small build and +160.0 ps in the large build | `make synth-small`, `make synth-large` |
-| layout of the small build whole, `clk` at 2,353 ps and `tck` at 20,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, a minimum and maximum delay on every port, routed netlist equal to the RTL | met. 0 of 548,257 nets unrouted, 0 DRC violations, setup +813.97 ps (slow) and +1,349.77 ps (fast), hold +30.42 ps (slow) and +18.62 ps (fast), no port without both delays, synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
+| core clock, synthesis of both builds at full size, slow corner | 425 MHz (2,353 ps), no negative setup slack | met: worst setup slack +141.7 ps in the small build and +145.0 ps in the large build | `make synth-small`, `make synth-large` |
+| layout of the small build whole, `clk` at 2,353 ps and `tck` at 20,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, a minimum and maximum delay on every port, routed netlist equal to the RTL | met. 0 of 548,158 nets unrouted, 0 DRC violations, setup +776.83 ps (slow) and +1,344.30 ps (fast), hold +40.50 ps (slow) and +18.89 ps (fast), no port without both delays, synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
 | synthesized netlist of the small build (the netlist that was laid out) | one top-level test passes, every control output known after reset from X | met. `smoke`, `diag_full_rate` and `ecc_gate_traffic` (ECC functional traffic with injected single and double errors) pass, and the netlist leaves reset from X with all thirteen control outputs known, `irq_ecc` included, and finishes boot 2,334 clocks after reset. The large build's netlist has not been simulated | `make gate-small` |
 | March C- on the 4,096-word array, large build | 10N plus at most 32 cycles from START to DONE, in both views | met. 10N+29 (40,989 cycles from the START's last word entering the port to `irq_done`) in the raw view in diagnosis mode and the repaired view in production mode | `make test` (`march_c_budget`) |
 | repair rate on 20,000 random repairable fault maps from a fixed seed | at least 99% of the exhaustive solver | 99.88% (24 maps missed, each needing a failing spare line), measured before the latest sequencer and egress changes, which leave the redundancy search and its bench alone | `make test-ra-long` |
