@@ -805,6 +805,10 @@ ROOT_STATUS is answered once the wait ends.
      - no
      -
    * - the same
+     - ``tap_epoch_wait_nop_past_parallel:1`` (CI)
+     - yes
+     - tmb_tap_epoch: TAP packet tagged while the port waits
+   * - the same
      - ``tap_epoch_wait_resets:1`` (long list)
      - yes, clock 8,819
      - tmb_tap_epoch: TAP packet tagged while the port waits
@@ -847,13 +851,14 @@ session assertion fires two clocks before the egress checker's "tmb_egress: port
 reservations exceed its size", which we saw in a second run with the session assertion reduced to a
 warning.
 
-Of the CI tests that we ran, only ``tap_epoch_wait_host`` keeps two TAP answers owed to one epoch at
-once, and none has a TAP packet ready for the injection while the port waits. A TAP ring packet is
+Of the CI tests that we ran first, only ``tap_epoch_wait_host`` keeps two TAP answers owed to one epoch
+at once, and none has a TAP packet ready for the injection while the port waits. A TAP ring packet is
 held in its framer while the root is busy, and a short TAP packet takes about 2,500 clocks to
 arrive, so the wait has normally ended, or the fence still holds the packet, when the packet is
 whole. The M63 copy ran every CI test that we found to reset the TAP (26 runs), and none of them
 tagged a TAP packet during the wait. Two tests of the long list have a TAP packet ready while the
-port waits and kill it, so mutant M63 survives the CI list but not the long list.
+port waits and kill it. ``tap_epoch_wait_nop_past_parallel``, which writes a TAP NOP during a wait
+behind an answer owed at a node, then joined the CI list, and it kills M63 too.
 
 Mutants
 -------
@@ -1149,8 +1154,8 @@ its outcome and processor time, and the number killed, proved equivalent, waived
        for it
    * - M63
      - root
-     - ``top:small:tap_reset_epoch_wrap:1``
-     - survived, no CI test has a TAP packet ready while the TAP port waits
+     - ``top:small:tap_epoch_wait_nop_past_parallel:1``
+     - killed, checker: tmb_tap_epoch: TAP packet tagged while the port waits
 
 - Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
   anything reads it.
@@ -1186,13 +1191,13 @@ the machine. The run took 1,072 s of wall time. Its unmutated coverage build of 
 and the reference run of ``tap_reset_epoch_wrap`` took 949 s of processor time, which CI spares
 because the test stage has already built that binary. M62 was killed by the session checker in 112 s
 of processor time, 5 s of it for the copy and elaboration, as its copy compiled again only a few
-files and took the rest from ccache. M63 survived in 702 s. Its change removes one expression from
+files and took the rest from ccache. M63 took 702 s. Its change removes one expression from
 the design, and Verilator's numbering of its internal temporaries then shifts in the generated
 headers of most modules, so the copy took few objects from ccache and compiled most of the harness
-again. M63 survives every CI test that we found to reset the TAP, as the section on the checkers of
-the TAP epoch describes, so ``make mutants`` fails on it, and the waiver table is full. The
-long-list tests ``tap_epoch_wait_core_reset`` and ``tap_epoch_wait_resets`` kill it on seed 1. On
-the unmutated plain build they take 17 s and 42 s of processor time.
+again. With ``tap_reset_epoch_wrap`` as its test M63 survived, as did every other CI test that we
+found to reset the TAP at the time. Its row now names ``tap_epoch_wait_nop_past_parallel:1``, and a
+run of that row alone (``make mutants MUTANT_ROWS=M63``, three jobs on three cores) killed it in 632 s
+of processor time, 9 s of it for the copy and elaboration.
 
 Continuous integration
 ----------------------
