@@ -17,6 +17,7 @@ module tmb_fuse_model #(
   logic [CODE_BITS-1:0] program_code;
   int edge_count;
   int busy_left;
+  int program_clocks;
   int reads;
   int programs;
   int protocol_errors;
@@ -44,6 +45,11 @@ module tmb_fuse_model #(
     return fuse_words[word];
   endfunction
 
+  // Busy time of the programs that start after the call, for a test that needs a slow macro
+  function automatic void set_program_clocks(int clocks);
+    program_clocks = clocks;
+  endfunction
+
   // STARTUP
   initial begin
     string image_file;
@@ -54,6 +60,7 @@ module tmb_fuse_model #(
     fuse_busy = 1'b0;
     edge_count = 0;
     busy_left = 0;
+    program_clocks = PROGRAM_CLOCKS;
     reads = 0;
     programs = 0;
     protocol_errors = 0;
@@ -114,7 +121,7 @@ module tmb_fuse_model #(
             fuse_words[header[7:2]] <= fuse_words[header[7:2]] | program_code;
             programs <= programs + 1;
             fuse_busy <= 1'b1;
-            busy_left <= PROGRAM_CLOCKS;
+            busy_left <= program_clocks;
           end
         end
       end else begin

@@ -504,6 +504,11 @@ bool Harness::tdo_enable() const { return top_->tdo_enable; }
 
 uint64_t Harness::tck_half_ps() { return tck_base_half_ps_ + random_range(0, 3000); }
 
+void Harness::set_tck_base_half_ps(uint64_t picoseconds) {
+  require(picoseconds >= 10000, "a TCK half period below 10 ns exceeds 50 MHz");
+  tck_base_half_ps_ = picoseconds;
+}
+
 // FUNCTIONAL PORTS
 
 void Harness::func_read(int array, bool enable, uint32_t addr) {
@@ -563,6 +568,9 @@ RowBits Harness::func_write_value(int array) const {
 // FUSE MACRO MODEL
 extern "C" void tmb_fuse_flip(int word, int bit_index);
 extern "C" long long tmb_fuse_peek(int word);
+extern "C" void tmb_fuse_clear();
+extern "C" void tmb_fuse_program_clocks(int clocks);
+extern "C" int tmb_fuse_busy();
 
 // REPAIR CHAIN DAMAGE
 namespace {
@@ -620,6 +628,24 @@ uint64_t Harness::fuse_peek(int word) {
   fuse_scope();
   return static_cast<uint64_t>(tmb_fuse_peek(word)) & ((uint64_t{1} << 39) - 1);
 }
+
+void Harness::fuse_clear() {
+  fuse_scope();
+  tmb_fuse_clear();
+}
+
+void Harness::fuse_program_clocks(int clocks) {
+  require(clocks >= 1, "a fuse program needs at least one busy period");
+  fuse_scope();
+  tmb_fuse_program_clocks(clocks);
+}
+
+bool Harness::fuse_busy() {
+  fuse_scope();
+  return tmb_fuse_busy() != 0;
+}
+
+bool Harness::fuse_select() const { return top_->fuse_select; }
 
 // STATUS PINS
 

@@ -170,6 +170,7 @@ class Harness {
   bool tdo() const;
   bool tdo_enable() const;
   uint64_t tck_half_ps();  // random half period of TCK, at least 10 ns
+  void set_tck_base_half_ps(uint64_t picoseconds);  // replaces the test's draw; jitter adds up to 3 ns
   TapDriver& tap();
 
   // FUNCTIONAL PORTS (idle unless driven)
@@ -204,6 +205,10 @@ class Harness {
   std::function<void(Harness&)> fuse_model;  // called after each rising edge when set
   void fuse_flip(int word, int bit);          // flips one stored bit of the fuse macro model
   uint64_t fuse_peek(int word);               // a stored 39-bit fuse word
+  void fuse_clear();                          // blanks every stored word
+  void fuse_program_clocks(int clocks);       // fuse_clk periods with busy high for each later program
+  bool fuse_busy();
+  bool fuse_select() const;
   // Inverts the returning chain bit at offset in the second pass of chain_bits shifts, counted from
   // the next shift, and in every later pass as well with every_pass; chain_bits 0 turns it off
   void damage_chain(int chain_bits, int offset, bool every_pass);

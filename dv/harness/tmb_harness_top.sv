@@ -105,9 +105,13 @@ module tmb_harness_top
   );
 
   // FUSE HOOKS
-  // Exported so that a test can damage stored words between programming and boot.
+  // Exported so that a test can damage stored words between programming and boot, blank the macro
+  // or slow its programs down.
   export "DPI-C" function tmb_fuse_flip;
   export "DPI-C" function tmb_fuse_peek;
+  export "DPI-C" function tmb_fuse_clear;
+  export "DPI-C" function tmb_fuse_program_clocks;
+  export "DPI-C" function tmb_fuse_busy;
 
   function automatic void tmb_fuse_flip(input int word, input int bit_index);
     fuse_model.flip_bit(word, bit_index);
@@ -115,6 +119,18 @@ module tmb_harness_top
 
   function automatic longint tmb_fuse_peek(input int word);
     return longint'(fuse_model.peek(word));
+  endfunction
+
+  function automatic void tmb_fuse_clear();
+    fuse_model.clear();
+  endfunction
+
+  function automatic void tmb_fuse_program_clocks(input int clocks);
+    fuse_model.set_program_clocks(clocks);
+  endfunction
+
+  function automatic int tmb_fuse_busy();
+    return int'(fuse_model_busy);
   endfunction
 
   // DEVICE UNDER TEST
