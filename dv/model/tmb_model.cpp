@@ -198,6 +198,15 @@ std::vector<Packet> Model::receive(int port, const std::vector<uint32_t>& words,
     for (const IngressEvent& event : events) {
       if (event.kind == IngressEvent::kError) {
         responses.push_back(event.packet);
+      } else if (port == 1) {
+        // Answered here in full, so none stays on its way; a packet the wait holds is not answered
+        tap_accept(event.packet);
+        for (auto& [packet, answer] : tap_leave()) {
+          Packet response = execute(packet);
+          response.port = port;
+          responses.push_back(response);
+          if (tap_arrive(answer)) tap_fetched(answer);
+        }
       } else if (!opcode_info(event.packet.opcode()).scan_data) {
         Packet response = execute(event.packet);
         response.port = port;
@@ -216,9 +225,60 @@ std::vector<Packet> Model::idle(int port, uint64_t gap) {
   return responses;
 }
 
+void Model::count_stale(uint32_t count) { stale_drops[1] = std::min<uint32_t>(stale_drops[1] + count, 0xFFFFu); }
+
 void Model::tap_reset(uint32_t answers_dropped) {
   framers[1].reset(true);
-  stale_drops[1] = std::min<uint32_t>(stale_drops[1] + answers_dropped, 0xFFFFu);
+  tap_framer.clear();
+  count_stale(static_cast<uint32_t>(std::min<size_t>(tap_queued.size() + answers_dropped, 0xFFFFu)));
+  tap_queued.clear();
+  tap_epoch = (tap_epoch + 1) & 3u;
+  tap_waiting = tap_carried(tap_epoch);
+}
+
+// TAP EPOCHS
+bool Model::tap_carried(uint32_t epoch) const {
+  for (const auto& entry : tap_on_way) {
+    if (entry.second == epoch) return true;
+  }
+  return false;
+}
+
+void Model::tap_accept(const Packet& packet) {
+  tap_framer.push_back(packet);
+  tap_framer.back().port = 1;
+}
+
+std::vector<std::pair<Packet, uint64_t>> Model::tap_leave(bool fence_holds) {
+  std::vector<std::pair<Packet, uint64_t>> leaving;
+  while (!tap_waiting && !tap_framer.empty()) {
+    if (fence_holds && !opcode_info(tap_framer.front().opcode()).root) break;
+    const uint64_t answer = tap_next_answer_++;
+    tap_on_way[answer] = tap_epoch;
+    leaving.emplace_back(tap_framer.front(), answer);
+    tap_framer.pop_front();
+  }
+  return leaving;
+}
+
+bool Model::tap_arrive(uint64_t answer) {
+  auto found = tap_on_way.find(answer);
+  if (found == tap_on_way.end()) return false;
+  const bool current = found->second == tap_epoch && !tap_waiting;
+  tap_on_way.erase(found);
+  if (current) {
+    tap_queued.insert(answer);
+    return true;
+  }
+  count_stale(1);
+  if (tap_waiting && !tap_carried(tap_epoch)) tap_waiting = false;
+  return false;
+}
+
+void Model::tap_forget(uint64_t answer) {
+  tap_on_way.erase(answer);
+  tap_queued.erase(answer);
+  if (tap_waiting && !tap_carried(tap_epoch)) tap_waiting = false;
 }
 
 void Model::scan_data(const Packet& packet) {

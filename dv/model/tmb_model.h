@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <optional>
 #include <set>
@@ -372,9 +373,33 @@ class Model {
   std::vector<Packet> receive(int port, const std::vector<uint32_t>& words, uint64_t gap = 1);
   std::vector<Packet> receive_packet(int port, const Packet& packet) { return receive(port, packet.frame()); }
   std::vector<Packet> idle(int port, uint64_t gap);
-  // The caller gives the TAP answers queued or in flight at the reset, whole or in part, which the
-  // egress drops and counts once each in stale_drops
+  // TAP reset. The answers the model holds as queued at the egress are dropped and counted once each,
+  // and so are answers_dropped more that the caller tracks itself. Accepted packets still in the framer
+  // are dropped and stay counted in accepted. The epoch advances, and the port waits when an answer on
+  // its way carries the new epoch.
   void tap_reset(uint32_t answers_dropped = 0);
+
+  // TAP EPOCHS
+  // A TAP packet takes the port's epoch as it leaves its framer. Its answer reaches the egress later
+  // and is queued there only when it carries the current epoch and the port does not wait. Otherwise it
+  // is dropped and counted once in stale_drops. The caller says when a packet is accepted, when an
+  // answer reaches the egress and when the host has fetched it whole, because only timing decides that.
+  uint32_t tap_epoch = 0;
+  bool tap_waiting = false;
+  std::deque<Packet> tap_framer;            // accepted TAP packets that have not left the framer
+  std::map<uint64_t, uint32_t> tap_on_way;  // answers on their way to the egress, with their epoch
+  std::set<uint64_t> tap_queued;            // answers queued at the egress and not fetched whole
+  void tap_accept(const Packet& packet);
+  // The packets that leave the framer now, in order, each with its answer's id. None while the port
+  // waits. With fence_holds the root fence keeps the first ring command and everything behind it.
+  std::vector<std::pair<Packet, uint64_t>> tap_leave(bool fence_holds = false);
+  // An answer reaches the egress; true when it is queued for the host, false when dropped and counted.
+  // The wait ends when no answer on its way carries the current epoch.
+  bool tap_arrive(uint64_t answer);
+  void tap_fetched(uint64_t answer) { tap_queued.erase(answer); }
+  // An answer that the caller has counted or dropped from its own books
+  void tap_forget(uint64_t answer);
+  bool tap_carried(uint32_t epoch) const;
   // Executes a request that passed the ingress
   Packet execute(const Packet& request);
   // Shifts a scan data packet whose verdict was pass into the chains of its nodes
@@ -401,6 +426,8 @@ class Model {
   uint32_t chain_crc(const std::vector<RepairRegister>& copy) const;
   std::vector<uint32_t> signature(const std::vector<RepairRegister>& copy) const;
   void make_nodes(const MemoryFactory& factory);
+  void count_stale(uint32_t count);
+  uint64_t tap_next_answer_ = 1;
 };
 
 // POWER BOUND

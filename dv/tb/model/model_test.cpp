@@ -991,6 +991,104 @@ static void stale_drop_cases() {
   check(counters.size() == 20 && counters[19] == 0xFFFFu && counters[18] == 0, "stale_drops saturates");
 }
 
+// TAP EPOCHS
+static void tap_epoch_cases() {
+  BuildConfig build = BuildConfig::small();
+  Model model(build);
+  uint32_t seq = 0;
+  auto accept = [&](uint32_t opcode) {
+    const uint32_t route = opcode_info(opcode).root ? tmb_route_unicast(TMB_DEST_ROOT, 0) : tmb_route_unicast(1, 0);
+    model.tap_accept(Packet::request(route, opcode, seq++ & 255u, {}));
+  };
+  // The one packet that leaves now, or zero
+  auto leave_one = [&](bool fence = false) -> uint64_t {
+    const auto leaving = model.tap_leave(fence);
+    return leaving.size() == 1 ? leaving[0].second : 0;
+  };
+  auto tag = [&](uint64_t answer) {
+    auto found = model.tap_on_way.find(answer);
+    return found == model.tap_on_way.end() ? -1 : static_cast<int>(found->second);
+  };
+  auto resets = [&](int count) {
+    for (int reset = 0; reset < count; reset++) model.tap_reset();
+  };
+
+  // The epoch is taken as a packet leaves its framer, and three resets bring no earlier value back
+  accept(TMB_OP_NOP);
+  const uint64_t first = leave_one();
+  check(first != 0 && tag(first) == 0, "a TAP packet leaves with epoch 0");
+  resets(3);
+  check(model.tap_epoch == 3 && !model.tap_waiting, "three resets with an answer on its way: no wait");
+  accept(TMB_OP_ECHO);
+  const uint64_t second = leave_one();
+  check(second != 0 && tag(second) == 3, "a packet sent after three resets carries epoch 3");
+
+  // The fourth reset brings back the first answer's epoch, so the port waits and holds its packets
+  model.tap_reset();
+  check(model.tap_epoch == 0 && model.tap_waiting, "the fourth reset brings back a carried epoch: wait");
+  accept(TMB_OP_NOP);
+  check(model.tap_leave().empty() && model.tap_framer.size() == 1, "no TAP packet leaves its framer during the wait");
+  check(!model.tap_arrive(second) && model.stale_drops[1] == 1 && model.tap_waiting,
+        "an answer of another earlier epoch is dropped and counted, and the wait goes on");
+
+  // A reset during the wait drops the held packet and decides the wait again for the new epoch
+  model.tap_reset();
+  check(model.tap_epoch == 1 && !model.tap_waiting && model.tap_framer.empty() && model.stale_drops[1] == 1,
+        "a reset during the wait drops the held packet and waits only for a carried epoch");
+  accept(TMB_OP_READ_STATUS);
+  const uint64_t third = leave_one();
+  check(third != 0 && tag(third) == 1, "a packet sent after the wait's reset carries epoch 1");
+  resets(3);
+  check(model.tap_epoch == 0 && model.tap_waiting, "eight resets bring epoch 0 back while the first answer is owed");
+  accept(TMB_OP_NOP);
+  accept(TMB_OP_ROOT_STATUS);
+
+  // The first answer ends the wait, counted once, and the held packets leave in order with epoch 0
+  check(!model.tap_arrive(first) && model.stale_drops[1] == 2 && !model.tap_waiting,
+        "the answer the wait was for is dropped and counted, and the wait ends");
+  auto leaving = model.tap_leave();
+  check(leaving.size() == 2 && leaving[0].first.opcode() == TMB_OP_NOP &&
+            leaving[1].first.opcode() == TMB_OP_ROOT_STATUS && tag(leaving[0].second) == 0 &&
+            tag(leaving[1].second) == 0,
+        "packets held by the wait leave in order with the current epoch");
+  leaving.resize(2, {Packet{}, 0});
+  check(!model.tap_arrive(first) && model.stale_drops[1] == 2, "an answer is counted only once");
+  check(model.tap_arrive(leaving[0].second) && model.tap_queued.count(leaving[0].second) == 1,
+        "an answer of the current epoch after the wait is queued for the host");
+  model.tap_fetched(leaving[0].second);
+
+  // At the next reset the unfetched answer queued at the egress counts now, the one on its way when it
+  // arrives, and the old answer of epoch 1 makes the port wait
+  check(model.tap_arrive(leaving[1].second), "second answer queued");
+  model.tap_reset();
+  check(model.stale_drops[1] == 3 && model.tap_queued.empty(), "a queued answer is counted at the reset, a fetched one is not");
+  check(model.tap_epoch == 1 && model.tap_waiting, "an answer of epoch 1 still owed makes the port wait after the ninth reset");
+  check(!model.tap_arrive(third) && model.stale_drops[1] == 4 && !model.tap_waiting,
+        "the owed answer of epoch 1 is counted once and ends the wait");
+
+  // The root fence keeps a ring command and every packet behind it in the framer
+  accept(TMB_OP_ROOT_STATUS);
+  accept(TMB_OP_NOP);
+  accept(TMB_OP_READ_COUNTERS);
+  auto fenced = model.tap_leave(true);
+  check(fenced.size() == 1 && fenced[0].first.opcode() == TMB_OP_ROOT_STATUS && model.tap_framer.size() == 2,
+        "the fence holds a TAP ring command and the root command behind it");
+  auto freed = model.tap_leave();
+  check(freed.size() == 2 && freed[0].first.opcode() == TMB_OP_NOP && freed[1].first.opcode() == TMB_OP_READ_COUNTERS,
+        "the fenced packets leave in order once the fence is free");
+  accept(TMB_OP_NOP);
+  model.tap_leave(true);
+  model.tap_reset();
+  check(model.tap_framer.empty() && model.stale_drops[1] == 4, "a reset drops a fenced packet uncounted");
+
+  // The count saturates at 16 bits
+  model.stale_drops[1] = 0xFFFE;
+  for (const auto& item : fenced) model.tap_arrive(item.second);
+  for (const auto& item : freed) model.tap_arrive(item.second);
+  model.tap_reset(1);
+  check(model.stale_drops[1] == 0xFFFFu, "stale_drops saturates with answers counted on arrival and at a reset");
+}
+
 int main() {
   ecc_code_cases();
   ecc_state_cases();
@@ -1007,6 +1105,7 @@ int main() {
   breakpoint_cases();
   framer_cases();
   stale_drop_cases();
+  tap_epoch_cases();
   scan_cases();
   budget_cases();
   std::printf("%d passed, %d failed\n", passed, failed);
