@@ -166,6 +166,9 @@ void ModelBridge::make_model() {
     counter_history_[port].clear();
     note_counters(port, 0);
   }
+  owed_.clear();
+  maybe_left_ = 0;
+  assumed_ = 0;
 }
 
 void ModelBridge::note_counters(int port, uint64_t key) {
@@ -243,10 +246,7 @@ void ModelBridge::tap_reset_pin(uint64_t low_ps, const std::function<void()>& at
                                 bool answers_queued) {
   poll();
   harness.tap().reset_pin(low_ps, [&] {
-    model_->tap_reset(answers_queued ? static_cast<uint32_t>(outstanding_[kTapPort].size()) : 0u);
-    note_counters(kTapPort, harness.cycle());
-    forget_outstanding(kTapPort, answers_queued);
-    seq_[kTapPort] = 0;
+    take_tap_reset(answers_queued);
     if (at_release) at_release();
   });
 }
@@ -254,37 +254,200 @@ void ModelBridge::tap_reset_pin(uint64_t low_ps, const std::function<void()>& at
 void ModelBridge::tap_reset_tms(const std::function<void()>& at_release, bool answers_queued) {
   poll();
   harness.tap().reset_tms([&] {
-    model_->tap_reset(answers_queued ? static_cast<uint32_t>(outstanding_[kTapPort].size()) : 0u);
-    note_counters(kTapPort, harness.cycle());
-    forget_outstanding(kTapPort, answers_queued);
-    seq_[kTapPort] = 0;
+    take_tap_reset(answers_queued);
     if (at_release) at_release();
   });
 }
 
 void ModelBridge::tap_reset_driven(bool answers_queued) {
   poll();
-  model_->tap_reset(answers_queued ? static_cast<uint32_t>(outstanding_[kTapPort].size()) : 0u);
+  take_tap_reset(answers_queued);
+}
+
+static bool reads_only(uint32_t opcode) {
+  switch (opcode) {
+    case TMB_OP_NOP:
+    case TMB_OP_ECHO:
+    case TMB_OP_READ_STATUS:
+    case TMB_OP_READ_RA:
+    case TMB_OP_READ_REPAIR:
+    case TMB_OP_SCAN_READ:
+    case TMB_OP_ROOT_STATUS:
+    case TMB_OP_READ_COUNTERS:
+    case TMB_OP_READ_POWER:
+    case TMB_OP_FUSE_READ: return true;
+    default: return false;
+  }
+}
+
+// The TAP reset as the model takes it. Answers that left their framer and are not known to be queued
+// at the egress are owed, to be counted when they arrive. Packets still in the framer are dropped.
+void ModelBridge::take_tap_reset(bool answers_queued) {
+  const bool fence = root_busy && root_busy();
+  std::deque<Outstanding>& list = outstanding_[kTapPort];
+  uint32_t framer_answers = 0;
+  const bool wait_sure = tap_wait_sure();
+  for (const Outstanding& item : list) {
+    if (item.framer_error) {
+      if (answers_queued) {
+        framer_answers++;
+      } else {
+        stale_allowance_[kTapPort]++;
+      }
+    } else if (!item.executed) {
+      // Held by a wait that may have ended, or by a fence that may have ended, it may have left
+      const bool held = model_->tap_waiting ? wait_sure : fence;
+      if (!held) {
+        maybe_left_++;
+        harness.check(reads_only(item.request.opcode()),
+                      "the model cannot tell whether " + item.request.describe() +
+                          " left the TAP framer before the reset, and it changes the block's state");
+      }
+    } else if (item.answer) {
+      if (answers_queued && model_->tap_on_way.count(item.answer)) model_->tap_arrive(item.answer);
+      if (model_->tap_on_way.count(item.answer)) owed_[item.answer] = Owed{item.request, item.on_way};
+    }
+  }
+  model_->tap_reset(framer_answers);
+
+  // An old answer that the test has not said to be on its way has usually reached the egress long
+  // before its epoch comes back, so the model counts it now and does not wait. Until the test says
+  // that every answer has arrived, the design's count may still lag the model's by these answers.
+  if (model_->tap_waiting && !tap_wait_sure()) {
+    for (auto owed = owed_.begin(); owed != owed_.end();) {
+      auto found = model_->tap_on_way.find(owed->first);
+      if (found == model_->tap_on_way.end() || found->second != model_->tap_epoch) {
+        ++owed;
+        continue;
+      }
+      model_->tap_arrive(owed->first);
+      assumed_++;
+      owed = owed_.erase(owed);
+    }
+  }
   note_counters(kTapPort, harness.cycle());
-  forget_outstanding(kTapPort, answers_queued);
+  for (const Outstanding& item : list) drop_outstanding(item);
+  list.clear();
+  received_[kTapPort].clear();
   seq_[kTapPort] = 0;
+}
+
+// An answer carrying the current epoch is surely on its way, so the wait is on
+bool ModelBridge::tap_wait_sure() const {
+  for (const auto& [answer, owed] : owed_) {
+    auto found = model_->tap_on_way.find(answer);
+    if (found != model_->tap_on_way.end() && found->second == model_->tap_epoch && owed.on_way && owed.on_way()) {
+      return true;
+    }
+  }
+  return false;
+}
+
+bool ModelBridge::tap_hold_sure() const {
+  if (model_->tap_framer.empty()) return true;
+  if (model_->tap_waiting) return tap_wait_sure();
+  return root_busy && root_busy();
+}
+
+void ModelBridge::drop_outstanding(const Outstanding& item) {
+  answer_tracked(item, std::nullopt);
+  close_repair_windows(item);
+  if (!item.budget_check) return;
+  budget_open_--;
+  harness.check(false, "the answer to " + item.request.describe() +
+                           ", whose outcome timing decides, was dropped, so the model's budget is not known");
 }
 
 void ModelBridge::forget_outstanding(int port, bool counted) {
   std::deque<Outstanding>& list = outstanding_[port];
   if (!counted) stale_allowance_[port] += list.size();
   for (const Outstanding& item : list) {
-    answer_tracked(item, std::nullopt);
-    close_repair_windows(item);
-    if (!item.budget_check) continue;
-    budget_open_--;
-    harness.check(false, "the answer to " + item.request.describe() +
-                             ", whose outcome timing decides, was dropped, so the model's budget is not known");
+    if (port == kTapPort && item.answer) model_->tap_forget(item.answer);
+    drop_outstanding(item);
   }
   list.clear();
+  if (port == kTapPort) model_->tap_framer.clear();
 
   // Answers nobody claimed belong to the old session, whose sequence numbers come round again
   received_[port].clear();
+}
+
+void ModelBridge::tap_on_way(const Packet& request, std::function<bool()> still) {
+  for (Outstanding& item : outstanding_[kTapPort]) {
+    if (!item.framer_error && item.request.opcode() == request.opcode() && item.request.seq() == request.seq()) {
+      item.on_way = std::move(still);
+      return;
+    }
+  }
+  harness.check(false, "no outstanding TAP request " + request.describe() + " to follow on its way");
+}
+
+// Accepted TAP packets that leave their framer now run in the model
+void ModelBridge::tap_flush(bool fence_free) {
+  if (model_->tap_framer.empty()) return;
+  const bool fence = !fence_free && root_busy && root_busy();
+  for (auto& [packet, answer] : model_->tap_leave(fence)) {
+    Outstanding* item = nullptr;
+    for (Outstanding& entry : outstanding_[kTapPort]) {
+      if (!entry.executed) {
+        item = &entry;
+        break;
+      }
+    }
+    if (!item || item->request.route != packet.route || item->request.command != packet.command) {
+      harness.check(false, "the model's TAP framer holds " + packet.describe() + ", which the bridge does not await");
+      continue;
+    }
+    item->answer = answer;
+    execute(*item);
+    item->snapshots.clear();
+    predicted_words_[kTapPort] += item->prediction.frame().size();
+  }
+}
+
+// A packet held by the wait was answered, so every answer the wait was for has reached the egress
+void ModelBridge::end_tap_wait(const std::string& answered) {
+  for (auto owed = owed_.begin(); owed != owed_.end();) {
+    auto found = model_->tap_on_way.find(owed->first);
+    if (found == model_->tap_on_way.end() || found->second != model_->tap_epoch) {
+      ++owed;
+      continue;
+    }
+    harness.check(!(owed->second.on_way && owed->second.on_way()),
+                  answered + " came out while the answer to " + owed->second.request.describe() +
+                      " of an earlier TAP session, which carries the same epoch, was still on its way");
+    model_->tap_arrive(owed->first);
+    owed = owed_.erase(owed);
+  }
+}
+
+bool ModelBridge::tap_next_wait_known() const {
+  const uint32_t next = (model_->tap_epoch + 1) & 3u;
+  bool carried = false;
+  for (const auto& [answer, owed] : owed_) {
+    auto found = model_->tap_on_way.find(answer);
+    if (found == model_->tap_on_way.end() || found->second != next) continue;
+    if (owed.on_way && owed.on_way()) return true;
+    carried = true;
+  }
+  return !carried;
+}
+
+void ModelBridge::tap_answers_at_egress() {
+  poll();
+  std::vector<uint64_t> current;
+  for (const Outstanding& item : outstanding_[kTapPort]) {
+    if (item.answer && model_->tap_on_way.count(item.answer)) current.push_back(item.answer);
+  }
+  for (const auto& [answer, owed] : owed_) {
+    harness.check(!(owed.on_way && owed.on_way()),
+                  "the answer to " + owed.request.describe() + " is said to have reached the egress while still on its way");
+    model_->tap_arrive(answer);
+  }
+  owed_.clear();
+  assumed_ = 0;
+  for (uint64_t answer : current) model_->tap_arrive(answer);
+  tap_flush();
 }
 
 // SENDING
@@ -400,6 +563,13 @@ void ModelBridge::accept_events(int port, std::vector<IngressEvent>& events) {
           }
         }
       }
+      if (port == kTapPort) {
+        // It runs when it leaves the framer, which a wait or the fence can put off
+        model_->tap_accept(item.request);
+        outstanding_[port].push_back(std::move(item));
+        tap_flush();
+        continue;
+      }
       execute(item);
       item.snapshots.clear();
     }
@@ -427,6 +597,7 @@ void ModelBridge::poll() {
     tap.pop_front();
     take_response(kTapPort, from_wire(packet, kTapPort), packet.cycle);
   }
+  if (!model_->tap_framer.empty() && !model_->tap_waiting) tap_flush();
   polling_ = false;
 }
 
@@ -464,8 +635,27 @@ void ModelBridge::take_response(int port, const Packet& response, uint64_t cycle
     return;
   }
 
+  // A TAP packet answered before the model let it leave its framer: the wait that held it is over,
+  // and the fence must have let it go
+  if (port == kTapPort && !list[match].executed) {
+    const std::string answered = "the TAP answer to " + list[match].request.describe();
+    if (model_->tap_waiting) end_tap_wait(answered);
+    tap_flush();
+    if (!list[match].executed) {
+      harness.check(false, answered + " came out while the root fence held it in its framer");
+      tap_flush(true);
+    }
+  }
+
   Outstanding item = std::move(list[match]);
   list.erase(list.begin() + match);
+  if (port == kTapPort && item.answer) {
+    if (model_->tap_on_way.count(item.answer)) {
+      harness.check(model_->tap_arrive(item.answer), "the egress must drop " + response.describe() +
+                                                         ", which is not of the current TAP session");
+    }
+    model_->tap_fetched(item.answer);
+  }
   compare(item, response);
   answer_tracked(item, response);
   close_repair_windows(item);
@@ -591,6 +781,7 @@ void ModelBridge::execute(Outstanding& item) {
     }
   }
   if (opcode == TMB_OP_STOP || opcode == TMB_OP_READ_STATUS) item.stopped_before = stopped_before;
+  if (opcode == TMB_OP_READ_COUNTERS) item.stale_assumed = assumed_;
   if (opcode == TMB_OP_READ_POWER) {
     for (int i = 0; i < build_.arrays(); i++) {
       item.started_before.push_back(array(i).in_flight || array(i).visible_state() == TMB_ARRAY_STOPPED);
@@ -1224,12 +1415,17 @@ void ModelBridge::compare_counters(const Outstanding& item, const Packet& seen) 
     harness.check(false, text);
   }
 
-  // Responses dropped for a stale epoch are counted when they reach the egress, which timing decides
+  // Responses dropped for a stale epoch are counted when they reach the egress, which timing decides.
+  // The count lies between the model's at the request's execution and the model's now with every
+  // answer still owed.
   for (int port = 0; port < 2; port++) {
-    const uint64_t low = want.payload[18 + port];
-    harness.check(seen.payload[18 + port] >= low && seen.payload[18 + port] <= low + stale_allowance_[port],
+    const uint64_t counted = want.payload[18 + port];
+    const uint64_t low = port == kTapPort && counted < 0xFFFFu ? counted - std::min(counted, item.stale_assumed) : counted;
+    const uint64_t open = port == kTapPort ? tap_stale_open() : stale_allowance_[port];
+    const uint64_t high = std::min<uint64_t>(std::max<uint64_t>(counted, model_->stale_drops[port]) + open, 0xFFFFu);
+    harness.check(seen.payload[18 + port] >= low && seen.payload[18 + port] <= high,
                   std::string(port ? "TAP" : "parallel") + " stale_drops is " + std::to_string(seen.payload[18 + port]) +
-                      ", expected " + std::to_string(low) + " to " + std::to_string(low + stale_allowance_[port]));
+                      ", expected " + std::to_string(low) + " to " + std::to_string(high));
   }
 }
 

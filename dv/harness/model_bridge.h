@@ -89,6 +89,9 @@ struct Outstanding {
   std::map<int, uint64_t> tracked;          // ECC tracker command of each node it reaches
   uint64_t repair_window = 0;               // repair windows it opened
   bool root_copy_undefined = false;         // CHAIN_LOAD of a root copy that a failed boot left undefined
+  uint64_t answer = 0;                      // TAP: the model's id of its answer once it left the framer
+  uint64_t stale_assumed = 0;               // READ_COUNTERS: TAP answers counted on assumption then
+  std::function<bool()> on_way;             // TAP: its answer is surely still on its way while this holds
 };
 
 // A port's nine counters in the model after a word, keyed by the parallel port's word count or by the
@@ -171,6 +174,33 @@ class ModelBridge {
   void tap_reset_tms(const std::function<void()>& at_release = nullptr, bool answers_queued = false);
   // A TAP reset that the test drove on the pins itself and that has ended, taken by the model now
   void tap_reset_driven(bool answers_queued = false);
+
+  // TAP EPOCHS
+  // A TAP packet leaves its framer in the model as soon as it is accepted, unless the port waits after
+  // a reset that brought back an epoch still carried, or unless root_busy says that a root command
+  // surely holds the fence, which keeps a TAP ring command and the packets behind it in the framer.
+  // A reset drops the packets still held. Answers of earlier sessions are dropped at the egress and
+  // counted when they arrive, which the test tells the bridge, or which an answer of a held packet
+  // shows (the wait is then over).
+  std::function<bool()> root_busy;
+  // The answer to a TAP request is surely still on its way while still holds. The bridge then knows
+  // that the port waits when a reset brings its epoch back, and fails the test when a packet held by
+  // that wait is answered while still holds.
+  void tap_on_way(const Packet& request, std::function<bool()> still);
+  // Every TAP answer that left its framer has reached the egress, for example because a parallel root
+  // command sent after the packets left has been answered
+  void tap_answers_at_egress();
+  bool tap_waiting() const { return model_->tap_waiting; }
+  // The model's wait, or its absence, is certain now: an answer it waits for is surely on its way
+  bool tap_wait_known() const { return !model_->tap_waiting || tap_wait_sure(); }
+  // Whether the model will know if the port waits after the next reset
+  bool tap_next_wait_known() const;
+  // Packets the model holds in the TAP framer are surely still held there
+  bool tap_hold_sure() const;
+  // Answers of earlier TAP sessions not yet counted, and dropped packets that may have left their framer
+  uint64_t tap_stale_open() const { return owed_.size() + maybe_left_ + stale_allowance_[kTapPort]; }
+  // Answers of earlier sessions counted before anything showed that they had arrived
+  uint64_t tap_stale_assumed() const { return assumed_; }
   bool wait_boot(uint64_t max_cycles = 200000);
 
   // SENDING
@@ -273,6 +303,11 @@ class ModelBridge {
 
  private:
   void make_model();
+  void tap_flush(bool fence_free = false);
+  void take_tap_reset(bool answers_queued);
+  void drop_outstanding(const Outstanding& item);
+  void end_tap_wait(const std::string& answered);
+  bool tap_wait_sure() const;
   std::vector<IngressEvent> feed(int port, uint32_t word, uint64_t gap);
   void accept_events(int port, std::vector<IngressEvent>& events);
   void take_response(int port, const Packet& response, uint64_t cycle);
@@ -346,6 +381,13 @@ class ModelBridge {
   uint8_t seq_[2] = {0, 0};
   uint64_t last_word_[2] = {0, 0};   // cycle of the previous word, for the idle gap
   uint64_t stale_allowance_[2] = {0, 0};
+  struct Owed {
+    Packet request;
+    std::function<bool()> on_way;
+  };
+  std::map<uint64_t, Owed> owed_;  // TAP answers of earlier sessions, by the model's id
+  uint64_t maybe_left_ = 0;
+  uint64_t assumed_ = 0;
   uint64_t predicted_words_[2] = {0, 0};
   uint64_t last_word_cycle_ = 0;
   uint64_t last_word_target_ = 0;
