@@ -29,16 +29,33 @@ Some results depend on pipeline timing and are not predicted exactly:
 For these the tests check properties instead. A READ_FAIL response must return the next records of the
 model's stream in order. A stop point must lie after the operation that caused it. The concatenated fail
 stream of a run with stops must equal the model's uninterrupted stream. Run cycles are checked against
-the cycle budget, and an idle array must read zero run cycles, as after a reset. The model counts a
-TAP answer dropped at a TAP reset once the test states that every outstanding answer had reached the
-egress. Otherwise ``stale_drops`` may exceed the model's count by the answers outstanding at the reset.
+the cycle budget, and an idle array must read zero run cycles, as after a reset.
+
+The model keeps the TAP port's epoch as the specification gives it. A TAP packet takes the epoch when
+it leaves its framer, which the model lets it do at once unless the port waits, or the test says that a
+root command holds the fence and the packet is a ring command or stands behind one. A reset drops the
+packets still in the framer, advances the epoch, and makes the port wait when an answer still on its
+way carries the new value. Packets accepted during the wait leave after it, in order. Each answer of an
+earlier session is counted once in ``stale_drops``: at the reset when it is queued at the egress, or
+when it arrives. The model cannot see an answer reach the egress, so the test tells it, after a parallel
+root command sent behind the TAP packets has been answered. Until then ``stale_drops`` may exceed the
+model's count by the answers still owed. A test can also say that an answer is surely still on its way
+(while the fuse macro is still programming for the command, for example). The wait that such an answer
+starts is then certain, the answer of a packet held by it tells the model that the wait is over, and
+that answer fails the test if it comes while the old answer is still surely on its way. An old answer
+that nothing says to be on its way is taken to have arrived when its epoch comes back, so the model
+does not wait for it, and ``stale_drops`` may then lag the model's count by such answers until the test
+says that every answer has arrived.
 
 The model also holds the power scheduler's lower bound (the three terms of the specification), a
 packing that computes array ranks for a budget, and an event-driven schedule of the two-clock grant
 rule. ``make test-model`` checks the model itself on hand-worked cases: CRC, the wave term of the bound,
 March C- on a good and a faulty array, the stop cause of two breakpoints on one read in each pair of
-forms, the slot words after CLEAR_STATUS, the framer's rules and the count of TAP answers dropped at a
-TAP reset.
+forms, the slot words after CLEAR_STATUS, the framer's rules, the count of TAP answers dropped at a
+TAP reset, and the TAP epoch: the value a packet takes as it leaves its framer, the wait after four and
+eight resets, a reset during the wait, the order of the packets it held, the fence, and each earlier
+answer counted once. Each of the epoch checks fails on at least one of twelve faults planted in a copy of
+the model.
 
 Harness
 -------
@@ -506,6 +523,20 @@ reset or the clock after, and seeds 2 to 6 each do.
        waiting behind a parallel FUSE_BOOT) through three, four and five TAP resets. No word of the
        old answer may come out, a NOP with sequence 0 is answered and ``stale_drops`` rises by one
        (L4). A listed known failure with four resets
+   * - ``tap_sessions_random``
+     - small build, random TAP sessions with parallel traffic at the same time, each port sending node
+       commands to its own half of the nodes, PACKET fetches paused at random, and TAP resets by
+       ``trst_n`` (2 to 80 ns) or TMS in bursts of 4, 8, 5 and 9, some in the first clocks after the
+       previous one, with whole and partial packets sent in the first TCK cycles after a reset. A
+       FUSE_PROGRAM, the fuse macro busy at least 1,200 ``fuse_clk`` periods per word, or a FUSE_BOOT
+       holds the root through a burst, sent from the TAP or from the parallel port with a TAP root
+       command waiting behind it, so the epoch wraps with its answer on its way. Every answer, the
+       counters with ``stale_drops`` exact, and the fuse words equal the model's. A packet held by a
+       wait must not be answered before the old answer has reached the egress, and both ports answer a
+       NOP at the end (L4)
+   * - ``tap_sessions_random_long``
+     - small build, long list, the same over 16 rounds of random kinds with bursts of 1 to 9 resets, and
+       one core reset in the middle of the traffic
    * - ``idle_change_under_way``
      - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
        limit gives the packet up at the same gap from its last word as a limit set beforehand, and a
