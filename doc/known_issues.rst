@@ -289,6 +289,17 @@ Weaknesses found by reading or by probes
   3,000 clocks, so in that test the reset that starts the wait brings back the stalled ECHO's own
   epoch. The CI form of the reset sweep across the take covers 10 to 13 clocks after the fall of
   ``fuse_select``. The long form covers -12 to +30 clocks and +240.
+- The specification does not say how many TAP root commands can leave their framer and wait at the
+  injection while a root command runs. The reference model lets every root command ahead of the first
+  ring command leave, and ``tap_sessions_random`` sends at most one.
+- When an old TAP answer reaches the egress is a matter of timing that the model bridge learns only
+  from the test (a parallel root command answered behind it, or an answer of a packet held by the
+  wait). An old answer that nothing shows to be still on its way is taken to have arrived when its
+  epoch comes back, and the range that READ_COUNTERS accepts for the TAP port's ``stale_drops``
+  covers that assumption.
+- ``tap_sessions_random`` sends no SET_BP, STOP, RESUME, ECC, scan, SET_IDLE, SET_RANKS, READ_POWER,
+  CHAIN_LOAD, CHAIN_CAPTURE or FUSE_VERIFY, places no faults, and its CI seed never drops a packet
+  sent during a wait at a later reset. Its other seeds and its long form do.
 - A TAP packet that fails its check in the last clocks before a TAP reset counts in its error
   counter, but the reset drops its error response in the framer, and neither ``stale_drops`` nor
   ``reset_drops`` counts it. In a sweep on the small build this happened for a ``trst_n`` falling 3.5
