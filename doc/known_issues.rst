@@ -10,6 +10,9 @@ ECC-protected arrays
 
 The ECC addition is built as the specification states, and these points are open.
 
+- The long list (``make test-top-long``) and the checkers' run of the CI list in the team's simulator
+  (``make sim-checkers-ci``) have not been run whole on the RTL with the TAP epoch mend, so the
+  README's figures from the long list come from the RTL before it.
 - ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
   minutes 6 s against 90 minutes. The ECC tests, slice shapes, TAP reset sweeps and mutant rows added
   about 1,100 s of processor time since, so the 2-core run may now pass its limit.

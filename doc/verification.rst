@@ -756,8 +756,8 @@ proved equal to it module by module and give the same synthesis results.
      - 99.88% of the exhaustive solver, and all 1,314 solver-repairable maps of 2,000 open maps
      - ``make test-ra-long``
 
-The last ``make test-top-long`` on plain builds, on the current RTL and tests with ``TOP_JOBS=5`` on
-a machine shared with other runs, passed 173 runs with one known failure
+The last whole ``make test-top-long`` on plain builds, on the RTL before the TAP epoch mend with
+``TOP_JOBS=5`` on a machine shared with other runs, passed 173 runs with one known failure
 (``scan_efficiency_status_reads``) in 99 minutes 52 s and about 22,000 s of processor time. The
 figures of the table above that come from it are the same as in the run before the TAP reset sweeps
 joined the list. The last run of the long list inside ``make coverage-long``, on the coverage builds,
@@ -1327,9 +1327,9 @@ Sign-off simulation
 
 These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
 team's simulator with every bound checker, passed all 112 runs of the small build's CI list on the
-current RTL (``make sim-checkers-ci``), with no assertion message in the log. The list then gained the
-TAP reset sweeps, whose four passing CI forms ran in the same way (``make sim-checkers``), and
-``tap_reset_epoch_wrap``, a known failure that has not run there. The large build's former
+RTL before the TAP epoch mend (``make sim-checkers-ci``), with no assertion message in the log. The
+list then gained the TAP reset sweeps, whose four passing CI forms ran in the same way (``make
+sim-checkers``). The CI list has not been run whole in this way on the mended RTL. The large build's former
 CI list passed in the same way once, before the ECC addition.
 
 The small build's synthesized netlist, the one that was laid out, passes ``smoke``, ``diag_full_rate``

@@ -153,10 +153,10 @@ with no recorded figure says so.
 | synthesized netlist of the small build (the netlist that was laid out) | one top-level test passes, every control output known after reset from X | met. `smoke`, `diag_full_rate` and `ecc_gate_traffic` (ECC functional traffic with injected single and double errors) pass, and the netlist leaves reset from X with all thirteen control outputs known, `irq_ecc` included, and finishes boot 2,334 clocks after reset. The large build's netlist has not been simulated | `make gate-small` |
 | March C- on the 4,096-word array, large build | 10N plus at most 32 cycles from START to DONE, in both views | met. 10N+29 (40,989 cycles from the START's last word entering the port to `irq_done`) in the raw view in diagnosis mode and the repaired view in production mode | `make test` (`march_c_budget`) |
 | repair rate on 20,000 random repairable fault maps from a fixed seed | at least 99% of the exhaustive solver | 99.88% (24 maps missed, each needing a failing spare line), measured before the latest sequencer and egress changes, which leave the redundancy search and its bench alone | `make test-ra-long` |
-| repair rate through analysis, repair and rerun at top level, large build | at least 99% of the exhaustive solver | met. 320 of 320 solver-repairable maps repaired (100.00%), `repair_rate_top` in a whole run of the long list on the current RTL | `make test-top-long` (`repair_rate_top`) |
+| repair rate through analysis, repair and rerun at top level, large build | at least 99% of the exhaustive solver | met. 320 of 320 solver-repairable maps repaired (100.00%), `repair_rate_top` in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`repair_rate_top`) |
 | frame lock after 100,000 corrupted packets per port | at least 99.9% within two longest packets (520 words) | met as the bench counts, to the sync word of the first good packet accepted: 100.000% on both ports of the large build, worst 507 words on the parallel port and 277 on the TAP port. Counted to that packet's CRC word instead, 99.670% on the parallel port (worst 748 words), below the target (listed), and 100.000% on the TAP port. Measured before the latest sequencer and egress changes, which leave the framers and their bench alone | `make test-framer-long` |
-| scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured. Both tests ran in a whole run of the long list on the current RTL | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
-| full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | met. 100.1% at the reset budget of 2048, 100.2% at 1000 and 100.6% at 4096, `full_run_bound` in a whole run of the long list on the current RTL | `make test-top-long` (`full_run_bound`) |
+| scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured. Both tests ran in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
+| full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | met. 100.1% at the reset budget of 2048, 100.2% at 1000 and 100.6% at 4096, `full_run_bound` in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`full_run_bound`) |
 | lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI run lint and elab passed and the tests passed 5,649 checks, with `tap_reset_epoch_wrap` failing as a listed known failure (the TAP epoch wrap). In the last run of the long list on the current RTL 173 runs passed and `scan_efficiency_status_reads` fails, for the scan target above (listed) | `make lint`, `make elab`, `make test` |
 | line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met. Small build in CI: 98.54% of lines (875 of 888) and 98.05% of branches (1,613 of 1,645), 294 of 297 cover points hit and the 3 others listed as known misses. Large build over the CI and long lists, before the latest sequencer and egress changes: 98.17% of lines and 97.78% of branches (1,589 of 1,625), 291 of 295 points hit and 4 known misses | `make coverage`, `make coverage-long` |
 | formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 29 proofs of the CI list passed in the last CI run (depths in doc/formal.rst). Of `make formal-long`, the four proofs of the asynchronous FIFO passed after the latest changes to the TAP bridge, before the egress's flush mend, which leaves the FIFO alone. The other five, on the ring router, merge table and framer, which the latest changes leave alone, passed before them, among them `ring_router:path_small` to depth 16 in 638 s and `ring_router:tails_deep` to depth 20 in 550 s | `make formal`, `make formal-long` |
