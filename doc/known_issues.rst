@@ -16,10 +16,12 @@ The ECC addition is built as the specification states, and these points are open
 - ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
   minutes 6 s against 90 minutes. The ECC tests, slice shapes, TAP reset sweeps and mutant rows added
   about 1,100 s of processor time since, so the 2-core run may now pass its limit.
-- The last ``.ci/run`` on 8 cores took 9,014 s of processor time against the 9,000 s that the README
-  sets, its first 12 minutes on a machine shared with the long list. The latest additions are the CI
-  forms of the TAP reset sweeps with the epoch wrap test (244 s with coverage) and mutant M61 (346 s,
-  most of it to rebuild the small harness).
+- The last ``.ci/run`` on 8 cores took 60 minutes 23 s and 18,890 s of processor time against half an
+  hour and the 9,000 s that the README sets. It shared the machine throughout with four jobs of the
+  long list and the checkers' run in the team's simulator, so it does not show what an idle machine
+  takes, and no run on an idle machine has been made since the TAP epoch mend's tests (about 1,000 s
+  of processor time with mutants M62 and M63) joined the CI list. The run before them took 25 minutes
+  9 s and 9,014 s.
 - The model's event placement around a command is looser than the specification in two corners.
   An event placed before a command may be counted as late as the clock before its response, one clock
   later than an event the specification keeps and counts after a CLEAR_ECC decoded in that clock. And

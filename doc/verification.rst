@@ -1260,13 +1260,15 @@ The longer runs stay outside CI:
   their full counts,
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
-The last run of ``.ci/run``, on a clean clone of the current RTL and tests with an empty home folder,
-shared the machine's 8 cores with the last runs of the long list for its first 12 minutes. It took
-25 minutes 9 s against half an hour, and its stages' processor time adds up to 9,014 s against
-9,000 s, a miss that the known issues list. The 2-core column comes from the run pinned to 2 cores
-(``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. The ECC tests, the new slice
-shapes, the TAP reset sweeps and mutant rows M53 to M61 added about 1,100 s of processor time to the
-test and mutant stages since, and the 2-core run has not been repeated.
+The last run of ``.ci/run``, on a clean clone of the RTL and tests with the TAP epoch mend with an
+empty home folder, passed every stage. It shared the machine's 8 cores throughout with four jobs of
+the long list and the checkers' run in the team's simulator (those at the lowest priority from its
+eleventh minute on), so it took 60 minutes 23 s against half an hour and 18,890 s of processor time
+against 9,000 s. Processor time also grew under that load, ``ecc_view_march_c`` on the large build
+taking 506 s against 236 s in the run before, so these figures do not show what an idle machine
+takes, and the known issues list the miss. The run before the mend's tests, on a less loaded machine,
+took 25 minutes 9 s and 9,014 s. The 2-core column comes from the run pinned to 2 cores
+(``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s, and has not been repeated.
 
 .. list-table:: CI stages, wall and processor seconds
    :header-rows: 1
@@ -1279,46 +1281,46 @@ test and mutant stages since, and the 2-core run has not been repeated.
      - 2 cores before the ECC addition, processor
    * - lint
      - pass
-     - 219
-     - 91
+     - 355
+     - 129
      - 66
      - 86
    * - elab
      - pass
+     - 19
      - 5
-     - 2
      - 4
      - 4
    * - test
-     - pass, 5,649 checks
-     - 1,030
-     - 6,506
+     - pass, 5,676 checks
+     - 2,536
+     - 13,391
      - 3,655
      - 6,688
    * - coverage-report
-     - pass, small build 98.54% of lines, 98.05% of branches, 294 of 297 cover points and 3 known misses
-     - 12
-     - 12
+     - pass, small build 98.54% of lines, 98.06% of branches, 300 of 303 cover points and 3 known misses
+     - 36
+     - 35
      - 16
      - 17
    * - formal
-     - pass, 29 proofs
-     - 540
-     - 334
+     - pass, 31 proofs
+     - 1,682
+     - 809
      - 244
      - 478
    * - mutants
-     - pass, 54 rows: 48 killed, 4 proved equivalent, 2 waived
-     - 480
-     - 2,069
+     - pass, 56 rows: 50 killed, 4 proved equivalent, 2 waived
+     - 1,086
+     - 4,519
      - 821
      - 1,555
 
 On 8 cores lint, elab and the proofs run one after another beside the tests, so their wall times
-overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 4,609 s
-of processor time and the slice bench 962 s. The longest top-level test, ``ecc_view_march_c`` on the
-large build, ran 236 s of its 3,600 s limit, and the longest proof (``power_sched:reach``) 71 s.
-Mutant M61 alone took 346 s, because its copy of the egress rebuilds most of the small harness. Before the ECC addition the top-level tests took
+overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 9,653 s
+of processor time and the slice bench 1,967 s. The longest top-level test, ``ecc_view_march_c`` on the
+large build, ran 809 s of its 3,600 s limit. Mutants M61 and M63 rebuild most of the small harness
+in their copies, and M63 alone took 579 s. Before the ECC addition the top-level tests took
 4,870 s on 2 cores, and an earlier 2-core run, before the assertion-control answers were kept and the
 mutants reused the test stage's builds, took 104 minutes 20 s and 11,723 s of processor time.
 

@@ -157,12 +157,12 @@ with no recorded figure says so.
 | frame lock after 100,000 corrupted packets per port | at least 99.9% within two longest packets (520 words) | met as the bench counts, to the sync word of the first good packet accepted: 100.000% on both ports of the large build, worst 507 words on the parallel port and 277 on the TAP port. Counted to that packet's CRC word instead, 99.670% on the parallel port (worst 748 words), below the target (listed), and 100.000% on the TAP port. Measured before the latest sequencer and egress changes, which leave the framers and their bench alone | `make test-framer-long` |
 | scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured. Both tests ran in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
 | full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | met. 100.1% at the reset budget of 2048, 100.2% at 1000 and 100.6% at 4096, `full_run_bound` in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`full_run_bound`) |
-| lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI run lint and elab passed and the tests passed 5,649 checks, with `tap_reset_epoch_wrap` failing as a listed known failure (the TAP epoch wrap). In the last run of the long list on the current RTL 173 runs passed and `scan_efficiency_status_reads` fails, for the scan target above (listed) | `make lint`, `make elab`, `make test` |
-| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met. Small build in CI: 98.54% of lines (875 of 888) and 98.05% of branches (1,613 of 1,645), 294 of 297 cover points hit and the 3 others listed as known misses. Large build over the CI and long lists, before the latest sequencer and egress changes: 98.17% of lines and 97.78% of branches (1,589 of 1,625), 291 of 295 points hit and 4 known misses | `make coverage`, `make coverage-long` |
-| formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 29 proofs of the CI list passed in the last CI run (depths in doc/formal.rst). Of `make formal-long`, the four proofs of the asynchronous FIFO passed after the latest changes to the TAP bridge, before the egress's flush mend, which leaves the FIFO alone. The other five, on the ring router, merge table and framer, which the latest changes leave alone, passed before them, among them `ring_router:path_small` to depth 16 in 638 s and `ring_router:tails_deep` to depth 20 in 550 s | `make formal`, `make formal-long` |
-| mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 54 rows: 48 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate), in the last CI run | `make mutants` |
+| lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI run lint and elab passed and the tests passed 5,676 checks, with no known failure on the CI list. In the last whole run of the long list, on the RTL before the TAP epoch mend, 173 runs passed and `scan_efficiency_status_reads` fails, for the scan target above (listed) | `make lint`, `make elab`, `make test` |
+| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met. Small build in CI: 98.54% of lines (879 of 892) and 98.06% of branches (1,617 of 1,649), 300 of 303 cover points hit and the 3 others listed as known misses. Large build over the CI and long lists, before the latest sequencer and egress changes: 98.17% of lines and 97.78% of branches (1,589 of 1,625), 291 of 295 points hit and 4 known misses | `make coverage`, `make coverage-long` |
+| formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 31 proofs of the CI list passed in the last CI run, the TAP epoch unit's among them (depths in doc/formal.rst). Of `make formal-long`, the four proofs of the asynchronous FIFO passed after the latest changes to the TAP bridge, before the egress's flush mend, which leaves the FIFO alone. The other five, on the ring router, merge table and framer, which the latest changes leave alone, passed before them, among them `ring_router:path_small` to depth 16 in 638 s and `ring_router:tails_deep` to depth 20 in 550 s | `make formal`, `make formal-long` |
+| mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 56 rows: 50 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate), in the last CI run | `make mutants` |
 | protocol models | each model within five minutes | the ring model took 250 s of its 300 s limit (4,477,587 states) and the pipeline model 60 s (902,427 states), with `rumur` installed by the target. Both models' results are in doc/protocol_models.rst. Not run again after the latest sequencer and egress changes, which change neither protocol | `make model` |
-| CI time | half an hour on 8 cores, 90 minutes on 2 cores, at most 9,000 s of processor time | 25 minutes 9 s on 8 cores with 9,014 s of processor time, over the 9,000 s (missed, listed), on the RTL and tests of this tree, its first 12 minutes beside the last runs of the long list. The 2-core run has not been repeated since the ECC addition (80 minutes 6 s with 8,828 s before it, listed). Stage figures in doc/verification.rst | `.ci/run` |
+| CI time | half an hour on 8 cores, 90 minutes on 2 cores, at most 9,000 s of processor time | not shown met by the last run. It took 60 minutes 23 s on 8 cores and 18,890 s of processor time on a machine shared throughout with the long list (four jobs) and the checkers' run in the team's simulator, so its figures are not those of an idle machine (missed, listed). The run before the TAP epoch mend's tests took 25 minutes 9 s and 9,014 s. The 2-core run has not been repeated since the ECC addition (80 minutes 6 s with 8,828 s before it, listed). Stage figures in doc/verification.rst | `.ci/run` |
 
 The CI figures come from runs of `.ci/run` on clean clones, and the other figures from
 the runs that the timing notes, the formal proofs document and the test plan describe. Every missed
