@@ -1,27 +1,15 @@
 Known issues
 ============
 
-These are the missed targets, unmet checks, waivers and runs not made of release 1.0 and the ECC addition, and the
-weaknesses found by probes or by reading, each with its reason. Every feature of the specification is
-built. None of the issues corrupts data or hangs the block.
+These are the missed targets, unmet checks, waivers and runs not made of release 1.0 and the ECC
+addition, and the weaknesses found by probes or by reading, each with its reason. Every feature of the
+specification is built. None of the issues corrupts data or hangs the block.
 
 ECC-protected arrays
 --------------------
 
 The ECC addition is built as the specification states, and these points are open.
 
-- The long list (``make test-top-long``) and the checkers' run of the CI list in the team's simulator
-  (``make sim-checkers-ci``) have not been run whole on the RTL with the TAP epoch mend, so the
-  README's figures from the long list come from the RTL before it.
-- ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
-  minutes 6 s against 90 minutes. The ECC tests, slice shapes, TAP reset sweeps and mutant rows added
-  about 1,100 s of processor time since, so the 2-core run may now pass its limit.
-- The last ``.ci/run`` on 8 cores took 60 minutes 23 s and 18,890 s of processor time against half an
-  hour and the 9,000 s that the README sets. It shared the machine throughout with four jobs of the
-  long list and the checkers' run in the team's simulator, so it does not show what an idle machine
-  takes, and no run on an idle machine has been made since the TAP epoch mend's tests (about 1,000 s
-  of processor time with mutants M62 and M63) joined the CI list. The run before them took 25 minutes
-  9 s and 9,014 s.
 - The model's event placement around a command is looser than the specification in two corners.
   An event placed before a command may be counted as late as the clock before its response, one clock
   later than an event the specification keeps and counts after a CLEAR_ECC decoded in that clock. And
@@ -37,24 +25,31 @@ The ECC addition is built as the specification states, and these points are open
 Sign-off not complete
 ---------------------
 
+- The long list (``make test-top-long``) and the checkers' run of the CI list in the team's simulator
+  (``make sim-checkers-ci``) have not been run whole on the RTL with the TAP epoch mend, so the
+  README's figures from the long list come from the RTL before it.
+- ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
+  minutes 6 s against 90 minutes. The ECC tests, slice shapes, TAP reset sweeps and mutant rows added
+  about 1,100 s of processor time since, so the 2-core run may now pass its limit.
+- ``.ci/run`` misses its aim of 9,000 s of processor time. It took 9,014 s before the TAP epoch tests
+  and mutants M62 and M63 joined the CI list, and they add to it. Its time on an idle 8-core machine,
+  against half an hour, has not been measured with them, because its last run shared the machine
+  with other sign-off runs.
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
-  The routed block keeps 30.77 ps of input hold and 37.03 ps of output hold at ``BC``, so the chip's
-  tree may bring the clock of the launching flops outside at most that much earlier than the reference
-  leaf, and that of the capturing flops at most that much later. The chip's tree has not been seen,
-  and that bound has not been checked.
-- The proof of the synthesized netlist against the RTL took 745 s and 12.3 GB of memory in the last
-  ``make pnr``, on a machine at a load of about 10 to 20, 456 s and 12.1 GB in the run before, 458 s
-  and 12.2 GB two runs before, 219 s and 12.2 GB three runs before, 355 s and 11.9 GB four runs
-  before, and 1,283 s and 12.7 GB five runs before. An earlier run ended with no answer after 4,000 s on a loaded
-  machine, when its guide through the synthesis stages passed its share of time, memory or disk. We
-  did not find which, so the proof can end open again on a busy machine, and ``make pnr`` then fails.
-- After the latest changes to the march sequencer, the egress and the TAP bridge, ``make
-  coverage-long``, ``make test-framer-long``, ``make test-ra-long``, ``make model`` and the
-  ``make formal-long`` proofs were not run again. Their figures are those of the RTL before the
-  changes. The framers, the redundancy search and the protocols are unchanged, and the four proofs
-  of the asynchronous FIFO ran after the changes to the TAP bridge but before the egress's flush
-  mend, which leaves the FIFO alone.
+  The routed block keeps 30.77 ps of input hold and 37.03 ps of output hold at ``BC`` (``make pnr``),
+  so the chip's tree may bring the clock of the launching flops outside at most that much earlier
+  than the reference leaf, and that of the capturing flops at most that much later. The chip's tree
+  has not been seen, and that bound has not been checked.
+- The proof of the synthesized netlist against the RTL takes 200 to 1,300 s and about 12 GB of memory
+  in ``make pnr``, and it has once ended with no answer after 4,000 s on a loaded machine, when its
+  guide through the synthesis stages passed its share of time, memory or disk. We did not find which,
+  so the proof can end open again on a busy machine, and ``make pnr`` then fails.
+- ``make coverage-long``, ``make test-framer-long``, ``make test-ra-long``, ``make model`` and the
+  ``make formal-long`` proofs have not been run on the current RTL. Their figures come from an earlier
+  RTL, before the changes to the march sequencer, the TAP bridge, the egress and the injection and
+  before the TAP epoch unit. The framers, the redundancy search, the asynchronous FIFO, the ring
+  router, the merge table and the protocol models are unchanged since those runs.
 - The layout's GDS is merged by the flow, but no DRC deck beyond the router's own check has been run
   on it, and the routed netlist has not been simulated.
 - The team simulator's run of the large build's CI list with every bound checker was made before the
@@ -62,7 +57,7 @@ Sign-off not complete
 - Gate-level simulation covers the small build only. The netlist that ``make pnr`` synthesized and
   laid out passes ``smoke``, ``diag_full_rate`` and ``ecc_gate_traffic`` in the harness, and leaves
   reset from X with every control output known, ``irq_ecc`` included, and boot done
-  (``make gate-small``, see tools/README.rst). The large build's netlist has not been simulated. At
+  (``make gate-small``, see Tools, Gate level). The large build's netlist has not been simulated. At
   gate level the harness cannot find the RAMs by their hierarchy, so fault-injection tests do not run
   there, and the bound checkers are absent.
 - The SRAM macros have Liberty views at one typical corner only, so paths through them are not timed
@@ -79,26 +74,25 @@ Targets
   reaches 94.85% of the parallel port's payload bits against 95%, with 10 reads in the window
   (``scan_efficiency_status_reads``, ``make test-top-long``). The 512-bit set reaches 97.45%, and
   without the reads the sets reach 97.50% and 95.66% (``scan_efficiency``). A TAP ring command that
-  the fence holds now waits in its framer while the scan data goes on, but the parallel port's next
+  the fence holds waits in its framer while the scan data goes on, but the parallel port's next
   SCAN_CAPTURE then waits at the injection until the root has answered the capture it holds and the
   TAP command has gone. The loads stall for that time, about 22 port clocks a read over the rate
   without reads. Letting the TAP command go ahead of a capture parked after it, with one load passed
-  behind that capture, removes the stall only if every node has room to stage that load. The
-  injection bench's ring model stages nothing, and with that rule it stopped making progress (seeds 8,
-  10 and 12 of a trial run), so the rule was not adopted.
+  behind that capture, removes the stall only if every node has room to stage that load. Under that
+  rule the injection bench's ring model, which stages nothing, stops making progress, so the design
+  does not use it.
 - The scan target is measured with MISR unload only. Compare-mode unload, in which the vectors of a
   packet alternate stimulus and expected data, is not measured against 95%.
 - The frame-lock figure counts words up to the sync word of the first good packet that is accepted,
   and the bench fails below 99.9% by that count. Counted up to that packet's CRC word instead, the
-  parallel port reaches 99.670% within 520 words (worst 748 words), which is below the target of
-  99.9%. The TAP port reaches 100.000% either way (``make test-framer-long``).
+  parallel port misses the target of 99.9% within 520 words, and the TAP port meets it
+  (``make test-framer-long``).
 
 Proofs
 ------
 
 - ``framer:deep`` is bounded at 12 clocks, because depth 13 was undecided after 17 minutes.
-- The merge table's answer is proved to depth 18 only, with no induction (``merge:deep``). One run
-  by hand passed every step up to 19 in 35 minutes and reached its 50-minute limit in step 20.
+- The merge table's answer is proved to depth 18 only, with no induction (``merge:deep``).
 - The ring router's command path (delivered or forwarded once, in order and unchanged) is bounded: 12
   clocks in CI, 15 in the long list, and 16 in a proof build with an 8-word buffer that fills and wraps
   within the depth. The scan tail order is bounded to 17 clocks in CI and 20 in the long list.
@@ -107,22 +101,18 @@ Proofs
   fairness. The merge table has no progress proof.
 - The asynchronous FIFO's proof under resets and flushes of either side is bounded to 52 global steps
   in CI (``async_fifo:clear``) and 60 in the long list (``async_fifo:clear_deep``). Both cover one
-  clear with traffic before and after it, whose shortest trace is 41 steps (``async_fifo:clear_reach``,
-  searched from step 40 on). An unbounded proof had no result after about 3 minutes. The check that
-  every acknowledge that ends a clear answers a request seen after the clear began
-  (``async_fifo:clear_handshake``) did not finish to 40 steps in 300 s and is in neither list. A side
-  held in reset, or whose clock is stopped, holds the other side's clear, and that a clear always
-  ends is checked only in simulation. That the second request round of a clear is needed rests on
-  counting the flops that can hold an old acknowledge. A variant with one round was not refuted to
-  depth 60.
+  clear with traffic before and after it, whose shortest trace is 41 steps
+  (``async_fifo:clear_reach``, searched from step 40 on). The check that every acknowledge that ends a
+  clear answers a request seen after the clear began (``async_fifo:clear_handshake``) did not finish
+  to 40 steps in 300 s and is in neither list. A side held in reset, or whose clock is stopped, holds
+  the other side's clear, and that a clear always ends is checked only in simulation. That the second
+  request round of a clear is needed rests on counting the flops that can hold an old acknowledge.
 - The full proof of the asynchronous FIFO's order (``async_fifo:order``) runs only in the long list,
-  because it came near its CI time limit on a loaded machine. CI keeps the same properties bounded to
+  because it can reach its CI time limit on a loaded machine. CI keeps the same properties bounded to
   70 global steps (``async_fifo:bounded``).
-- In a run of the CI list on a machine loaded about five times over (``make formal FORMAL_JOBS=1``),
-  ``fail_slot:check`` and ``power_sched:reach`` reached their 300 s limits. Both now run on faster
-  engines (abc's dc2 ahead of pdr, and boolector), and the whole CI list passed with them in the last
-  two runs of ``.ci/run`` (at most 104 s of wall time). A CI proof can still reach its limit on a
-  machine that is loaded several times over.
+- ``fail_slot:check`` and ``power_sched:reach`` run on abc's dc2 ahead of pdr and on boolector, which
+  are faster on them. A CI proof can still reach its 300 s limit on a machine loaded several times
+  over (``make formal``).
 - The TAP epoch proof (``tap_epoch:check``) covers tmb_tap_epoch alone, with the injection's and
   the egress's rules as assumptions and at most 4 responses on their way. That the 6-bit counts hold
   the up to 32 responses of a session is argued, not proved. Simulation asserts only one half of its
@@ -140,10 +130,9 @@ Waivers
 -------
 
 - Two rows are waived, M51 and M52, the most the table allows. M51 runs the power scheduler's pick
-  loop one array past the end, as M26 did to the loop that held that job before the pick was
-  rewritten, and slang refuses it in every build. M52 negates the router's check on its response
-  buffer size, as M40 did, and slang and synthesis refuse it. M26 and M40 had left the table because
-  they do not build. Both came back as waived rows because neither a test nor a proof can take a
+  loop one array past the end, and slang refuses it in every build. M52 negates the router's check on
+  its response buffer size, and slang and synthesis refuse it. They repeat M26 and M40, which left the
+  table because they do not build, and are waived because neither a test nor a proof can take a
   design that does not elaborate.
 - Lint has one waiver file-wide, for constants of the shared packages that a unit does not read, and
   in-line waivers of unused signals around field views of whole words and ports sized for the widest
@@ -157,18 +146,17 @@ Waivers
   gives its reason in ``dv/coverage/exclusions.vlt``.
 - The timing exceptions are the paths between ``clk`` and ``tck``, held to one core period, and the
   paths of ``rst_n`` and ``trst_n``, which are false. Their reasons are in the timing notes.
-- M13 and M14 (``if (!!trst_n)``) left the table because slang does not parse them. They were killed
-  when they last ran. The draw now removes a leading negation instead of doubling it. The lines of
-  M21, M33 and M10 are gone after the scan staging change, the scan engine change and the FIFO
-  handshake change.
+- M13 and M14 (``if (!!trst_n)``) left the table because slang does not parse them. The draw removes a
+  leading negation instead of doubling it. The lines of M21, M33 and M10 are gone after the scan
+  staging change, the scan engine change and the FIFO handshake change.
 
 Tests
 -----
 
 - Top-level tests that fail against the RTL are listed in ``dv/tests/cases/known_failing.txt`` with a
-  reason each. ``scan_efficiency_status_reads`` is there for the target above. The runner prints an unexpected pass as
-  ``XPASS`` in the test log, but ``make test`` does not fail on it, so a mended known failure is
-  seen only in that log.
+  reason each. ``scan_efficiency_status_reads`` is there for the target above. The runner prints an
+  unexpected pass as ``XPASS`` in the test log, but ``make test`` does not fail on it, so a mended
+  known failure is seen only in that log.
 - ``make sim-checkers-ci`` runs every small-build line of the CI list and has no list of known
   failures, so a known failure on the CI list would fail it. The CI list holds none now.
 - The model bridge widens its allowance for the TAP port's ``stale_drops`` after every TAP reset that
@@ -176,13 +164,12 @@ Tests
   checks of a test with many such resets are therefore looser. The TAP reset sweeps check the rise
   at each reset themselves.
 - The CI form of the sweep across the pick of a TAP framer error response
-  (``tap_reset_error_pick_short``) has two phases and steps up to 12.8 ns. On the RTL before the
-  mend of that fault, seed 1 hits it at one of those phases only. The full sweep, four phases up to
-  23.6 ns, runs in the long list.
+  (``tap_reset_error_pick_short``) has two phases and steps up to 12.8 ns. The full sweep, four
+  phases up to 23.6 ns, runs in the long list.
 - A TMS reset cannot come sooner than 60 ns after an Update-DR, and by then every answer but a
   timeout's error response has been picked by the egress. Only the ``trst_n`` sweeps reach the
   clocks of the pick. A TAP reset while the egress writes the body of a ring or root response
-  (``cp_flush_ring_response``) was hit once in the last CI run.
+  (``cp_flush_ring_response``) is hit by the CI list only rarely (``make coverage``).
 - The model learns which arrays hold power from the READ_STATUS answers that show an array running
   or stopped after an operation, because the specification leaves the clock of a grant to the
   scheduler. A SET_BUDGET that lowers the budget while arrays run can fall between what the model
@@ -191,11 +178,11 @@ Tests
   CLEAR_STATUS are taken as applied before a later SET_BUDGET. In the runs of ``random_traffic``
   seeds 1 to 3 on the small build no answer fell in the open range. ``budget_meets_grant`` checks
   answers in the open range against the runs that follow them.
-- ``scan_count_saturation``, ``repair_rate_top`` and ``repair_flow`` on the large build came within
-  reach of a wall-clock limit of 1,800 s on a machine loaded about twice over. All three now run on
-  the large build in the long list only, and the limit is 3,600 s.
-- The large build's coverage is not measured in CI. Its CI list leaves 29 cover points unhit that its
-  former list reached, so its figures come from ``make coverage-long`` over the CI and long lists, which
+- ``scan_count_saturation``, ``repair_rate_top`` and ``repair_flow`` run on the large build in the
+  long list only, with a wall-clock limit of 3,600 s, because they come close to 1,800 s on a loaded
+  machine.
+- The large build's coverage is not measured in CI. Its CI list leaves 29 cover points unhit that the
+  long list reaches, so its figures come from ``make coverage-long`` over the CI and long lists, which
   took 100 minutes of wall time and about 28,900 s of processor time on a machine shared with other
   sign-off runs. CI reports the small build alone.
 - No CI test loads 512-bit chains on the large build. Its CI scan tests use chains of 1, 13 and 64
@@ -208,9 +195,8 @@ Tests
   checks that the parallel port's next SCAN_CAPTURE waits for it.
 - The full inbound TAP FIFO case (design-review case O5) is driven by the harness's own TAP driver,
   not by OpenOCD. OpenOCD is used for IDCODE, BYPASS and packet exchange.
-- The redundancy search misses 24 of 20,000 repairable fault maps (99.88% of the exhaustive solver,
-  against a target of 99%, ``make test-ra-long`` on the current RTL). Every miss needs a failing
-  spare line.
+- The redundancy search misses some of the repairable fault maps that the exhaustive solver
+  repairs, within the target of 99% (``make test-ra-long``). Every miss needs a failing spare line.
 - ``random_traffic`` and ``random_resets`` send node commands only to the sender's own half of the
   nodes, and block-wide root commands (chain, fuses, a budget change) only while both ports are
   quiet, because the model executes each request when it is sent and the order between the ports is
@@ -257,8 +243,7 @@ Tests
   by a capture. ``status_error_saturation`` fetches about 1,200 answer words through the TAP, takes
   minutes of processor time and runs in the long list only.
 - The tests above, ``budget_meets_grant`` and ``read_fail_both_ports`` have run on the small build
-  only. Nine of them joined the small build's CI list, so the test stage, which already misses its
-  time aim, takes longer. That stage has not been timed again with them.
+  only. Nine of them are on the small build's CI list.
 - ``error_response_overtakes`` checks the order of error responses against a slower command on the
   parallel port only. On the TAP port one word can take up to about 1,000 core clocks at the
   harness's random TCK ratios, so an error packet cannot be made reliably faster than the command.
@@ -305,14 +290,14 @@ Weaknesses found by reading or by probes
 - ``tap_sessions_random`` sends no SET_BP, STOP, RESUME, ECC, scan, SET_IDLE, SET_RANKS, READ_POWER,
   CHAIN_LOAD, CHAIN_CAPTURE or FUSE_VERIFY, places no faults, and its CI seed never drops a packet
   sent during a wait at a later reset. Its other seeds and its long form do.
-- A TAP packet that fails its check in the last clocks before a TAP reset counts in its error
-  counter, but the reset drops its error response in the framer, and neither ``stale_drops`` nor
+- A TAP packet that fails its check in the last clocks before a TAP reset counts in its error counter,
+  but the reset drops its error response in the framer, and neither ``stale_drops`` nor
   ``reset_drops`` counts it. In a sweep on the small build this happened for a ``trst_n`` falling 3.5
-  to 8.3 ns after the TCK edge that wrote the CRC word, over four clock phases. Earlier falls count the packet in
-  ``reset_drops``, and later ones count its response in ``stale_drops``. The specification promises
-  one error response for each failed packet and counts only the responses a TAP reset finds in the
-  egress buffer or the outbound FIFO, so it does not say what becomes of an error response that the
-  framer still holds.
+  to 8.3 ns after the TCK edge that wrote the CRC word, over four clock phases. Earlier falls count
+  the packet in ``reset_drops``, and later ones count its response in ``stale_drops``. The
+  specification promises one error response for each failed packet and counts only the responses a TAP
+  reset finds in the egress buffer or the outbound FIFO, so it does not say what becomes of an error
+  response that the framer still holds.
 
 - A ring command of the parallel port, or a root command of either port other than a SCAN_CAPTURE
   that goes to the park, still holds the scan data behind it while a SCAN_CAPTURE is held or parked.
@@ -357,9 +342,8 @@ Weaknesses found by reading or by probes
   not been checked.
 - The sequencer relies on the node controller to refuse a STOP once the last operation has issued. A
   STOP reaching the sequencer at that point would be reported at DONE as a stop by command.
-- The ring protocol model took 250 s (4,477,587 states) against its 300 s limit in the latest run,
-  and earlier runs took up to 279 s on a loaded machine. Only its second scan packet may now end in an aborted tail.
-  With every packet free to abort it passed with 6,541,830 states in 353 s.
+- The ring protocol model keeps little margin under its 300 s limit (``make model``). To stay within
+  it, only its second scan packet may end in an aborted tail.
 - A functional read steers its spare columns by the repair register in force when its data is on
   ``func_read_data``, while its spare row was chosen by the register in force when it was presented.
   A read across a change of the register (WRITE_REPAIR, APPLY_RA, a chain update or boot) can
@@ -368,12 +352,11 @@ Weaknesses found by reading or by probes
 - Ranks from SET_RANKS are written word by word as the payload reaches the root, so a grant made
   while the payload arrives can follow a mix of old and new ranks. Only the order of grants is
   affected, never the budget.
-- The house-style pass left some bare numbers, one-line groups and long files. The modports of
-  seven interfaces (``tmb_chain_if``, ``tmb_fail_fb_if``, ``tmb_ring_if``, ``tmb_sideband_if``,
-  ``tmb_stream_if``, ``tmb_word_if`` and ``tmb_wrap_ctrl_if``) stand on one line each. The formatter
-  joins the ports of a modport that fits on one line and has no option to keep them apart. Only an
-  end-of-line comment on a port or a region with formatting turned off would keep them apart, and
-  the team uses neither.
+- Some bare numbers, one-line groups and long files remain. The modports of seven interfaces
+  (``tmb_chain_if``, ``tmb_fail_fb_if``, ``tmb_ring_if``, ``tmb_sideband_if``, ``tmb_stream_if``,
+  ``tmb_word_if`` and ``tmb_wrap_ctrl_if``) stand on one line each. The formatter joins the ports of a
+  modport that fits on one line and has no option to keep them apart. Only an end-of-line comment on a
+  port or a region with formatting turned off would keep them apart, and the team uses neither.
 - Widths and word positions without a name remain in the redundancy intake's spare and cell counts,
   the merge unit's word selects, the reservation word counts of ``tmb_reserve_if`` and the top
   level's merge, repair address and TAP counter signals. A few also remain in modules whose listed
@@ -382,11 +365,3 @@ Weaknesses found by reading or by probes
   and the repair controller's signature header fields. The slice, router and TAP testbenches and the
   framer, analysis, harness and model bridge drivers are longer than 600 lines each and are not
   split. About half of the RTL comments are sentences rather than bare labels.
-- Every design module that the house-style pass changed, and the whole node, was proved equal to the
-  RTL before the pass with Yosys's equivalence commands in the small build, and six of them in the
-  large build too. The later naming of the node readout, response and decode words, the fail slot's
-  counts and the repair controller's counters was proved the same way, module by module in both
-  builds, the fail slot also inside the fail capture, and the whole node again in the small build.
-  That was a one-off check, not a make target. On the RTL right after the pass, ``make synth-large``
-  and ``make synth-small`` gave the same cell counts, areas and slacks as before it, and
-  ``make gate-small`` passed.
