@@ -54,8 +54,8 @@ March C- on a good and a faulty array, the stop cause of two breakpoints on one 
 forms, the slot words after CLEAR_STATUS, the framer's rules, the count of TAP answers dropped at a
 TAP reset, and the TAP epoch: the value a packet takes as it leaves its framer, the wait after four and
 eight resets, a reset during the wait, the order of the packets it held, the fence, and each earlier
-answer counted once. Each of the epoch checks fails on at least one of twelve faults planted in a copy of
-the model.
+answer counted once. Each of the epoch checks was seen to fail on a fault planted in a copy of the
+model, in a one-off check that is not a make target.
 
 Harness
 -------
@@ -163,8 +163,8 @@ alone (``march_c_budget``, ``full_run_bound``, ``repair_rate_top``, ``scan_effic
 ``scan_efficiency_status_reads``). On the small build CI runs every other test but
 ``scan_longest_chain``, ``scan_count_saturation``, ``status_error_saturation``, the long TAP
 reset sweeps, which run past a minute each, and the long forms of the TAP epoch wait. The sweeps and
-the epoch wait have short variants in CI. On the large build CI runs the tests of what only that build has, and the rest of its
-runs are in the long list:
+the epoch wait have short variants in CI. On the large build CI runs the tests of what only that
+build has, and the rest of its runs are in the long list:
 
 - ``smoke``, ``smoke_every_node`` and ``smoke_root_status`` on 16 nodes and 64 arrays, and
   ``ram_instances`` on every array shape,
@@ -194,8 +194,8 @@ We compared each moved run's coverage data with that of the CI list and the unit
 reached every line, branch and cover point of the small build that a moved run reached, with one
 exception. Seed 7 of ``tap_idcode`` alone reaches a failed check in the framer while both
 error-response slots are full, so it stays in CI. Seed 2 of ``reset_alone_first_cycle`` is in CI
-as well, because on the current egress seed 1 no longer puts a parallel word in a clock of a TAP
-reset or the clock after, and seeds 2 to 6 each do.
+as well, because seed 1 puts no parallel word in a clock of a TAP reset or the clock after, and
+seeds 2 to 6 each do.
 
 .. list-table::
    :header-rows: 1
@@ -584,14 +584,14 @@ reset or the clock after, and seeds 2 to 6 each do.
        the parallel port's RUN_RA commands are still injected past it (seed 1 in CI, seed 2 in the
        long list)
    * - ``tap_epoch_wait``, ``tap_epoch_wait_short``
-     - small build (the short test on the large build too), a FUSE_PROGRAM from the TAP with the fuse
-       macro busy for 1,200 ``fuse_clk`` periods per word, and one to nine TAP resets while the root
-       runs it, at TCK of 27 to 50 MHz. Each reset is a ``trst_n`` pulse of 2 to 7 ns or five TCK with
-       TMS high, followed by an IR scan that selects PACKET. A parallel ROOT_STATUS behind the
-       FUSE_PROGRAM is answered, and then 6,000 clocks of PACKET scans must return no word. A NOP with
-       sequence 0 is answered, the TAP port's ``stale_drops`` rises by exactly one, and every other
-       counter and every fuse word equal the model's. The short test runs eight resets of both kinds
-       and four of each kind (L4)
+     - small build, long list (the short test in CI, and on the large build in the long list), a
+       FUSE_PROGRAM from the TAP with the fuse macro busy for 1,200 ``fuse_clk`` periods per word, and
+       one to nine TAP resets while the root runs it, at TCK of 27 to 50 MHz. Each reset is a
+       ``trst_n`` pulse of 2 to 7 ns or five TCK with TMS high, followed by an IR scan that selects
+       PACKET. A parallel ROOT_STATUS behind the FUSE_PROGRAM is answered, and then 6,000 clocks of
+       PACKET scans must return no word. A NOP with sequence 0 is answered, the TAP port's
+       ``stale_drops`` rises by exactly one, and every other counter and every fuse word equal the
+       model's. The short test runs eight resets of both kinds and four of each kind (L4)
    * - ``tap_sessions_random``
      - small build, random TAP sessions with parallel traffic at the same time, each port sending node
        commands to its own half of the nodes, PACKET fetches paused at random, and TAP resets by
@@ -744,16 +744,16 @@ proved equal to it module by module and give the same synthesis results.
        often as it carries one, 94.85% with 64-bit chains, below 95% and on the known-failure list
      - ``make test-top-long`` (``scan_efficiency``, ``scan_efficiency_status_reads``)
    * - frame lock after corrupted packets, large build, 100,000 per port
-     - parallel port 100.000% within 520 words (worst 507 words), TAP port 100.000% (worst 277).
-       Counted to the CRC word of the first good packet, the parallel port reaches 99.670% (worst
-       748 words) and the TAP port 100.000% (worst 284)
+     - in the README's measured results, counted to the sync word and to the CRC word of the first
+       good packet
      - ``make test-framer-long``
    * - frame lock, small build, 20,000 per port
      - parallel port 100.000% (worst 505 words), TAP port 100.000% (worst 260). Counted to the CRC
        word, 99.630% (worst 722) and 100.000% (worst 263)
      - ``make test-framer-long``
    * - repair rate on 20,000 repairable fault maps
-     - 99.88% of the exhaustive solver, and all 1,314 solver-repairable maps of 2,000 open maps
+     - in the README's measured results. All 1,314 solver-repairable maps of 2,000 open maps are
+       repaired
      - ``make test-ra-long``
 
 The last whole ``make test-top-long`` on plain builds, on the RTL before the TAP epoch mend with
@@ -761,8 +761,8 @@ The last whole ``make test-top-long`` on plain builds, on the RTL before the TAP
 (``scan_efficiency_status_reads``) in 99 minutes 52 s and about 22,000 s of processor time. The
 figures of the table above that come from it are the same as in the run before the TAP reset sweeps
 joined the list. The last run of the long list inside ``make coverage-long``, on the coverage builds,
-was made on the ECC RTL before the latest changes to the march sequencer, the egress and the TAP
-bridge, and passed 147 runs with the same known failure.
+was made on an earlier RTL, before the changes to the march sequencer, the TAP bridge, the egress
+and the injection, and passed 147 runs with the same known failure.
 
 Formal proofs
 -------------
@@ -779,7 +779,7 @@ downstream holds a word, node responses of at most 66 words) a passing response 
 router within N = 804 clocks of entering its buffer, proved for every reachable state. On the command
 channel only the head of each copy of the buffer is bounded (3 clocks forward, 6 clocks to the node,
 with the node also taking a word within 2 clocks and holding scan_hold for at most 2), and no bound is
-proved for a word behind it. The properties, depths, results and limits are in ``doc/formal.rst``. Each
+proved for a word behind it. The properties, depths, results and limits are in Formal proofs. Each
 property also exists as concurrent SVA in the bound checkers, which every simulation runs, except the
 CRC form equality, which is about two functions and not about the design, and part of the TAP epoch
 properties. Simulation asserts only that the epoch counts never wrap, that the port waits only while
@@ -798,98 +798,29 @@ bound to ``tmb_top``, counts the TAP packets injected and the TAP ring and root 
 since the last TAP reset, and fails when a response is written with no packet of the session to
 answer. It does not read the epoch tags.
 
-To show that each assertion can fail, we planted one fault at a time in a copy of the RTL outside
-the product, built the small harness in that copy and ran ``tap_reset_epoch_wrap`` on seed 1. These
-are deliberate test faults on copies, and none of them is in the product. The unmutated design
-passes the same run. Two faults need a TAP answer that stays owed while another TAP packet arrives,
-so they also ran other CI and long-list tests and a short test written for the purpose, which is not
-in the suite. In it the copy's fuse model holds busy for 1,200 fuse_clk periods for each word it
-programs, so a TAP FUSE_PROGRAM stays at the root while a TAP ROOT_STATUS is sent, with four TAP
-resets between them or none. Both forms pass on the unmutated design, and after four resets the
-ROOT_STATUS is answered once the wait ends.
-
-.. list-table:: Planted faults of the TAP epoch checkers
-   :header-rows: 1
-
-   * - planted fault
-     - test
-     - assertion fired
-     - message
-   * - the injection never tags a TAP packet (``tap_tag`` tied low)
-     - ``tap_reset_epoch_wrap:1``
-     - yes, clock 6,724
-     - tmb_tap_epoch: response retired that no TAP packet of its epoch owed
-   * - the count of responses owed is 1 bit wide (``OWED_BITS`` of ``tmb_tap_epoch``)
-     - ``tap_reset_epoch_wrap:1``, ``tap_full_fifo:1`` and 7 other CI tests
-     - no
-     -
-   * - the same
-     - ``tap_epoch_wait_host:1``
-     - yes, clock 60,643
-     - tmb_tap_epoch: count of responses owed overflows
-   * - the same
-     - FUSE_PROGRAM then ROOT_STATUS from the TAP, no reset
-     - yes, clock 6,703
-     - tmb_tap_epoch: count of responses owed overflows
-   * - the arbiter ignores the wait (mutant M63)
-     - ``tap_reset_epoch_wrap:1`` and 25 other CI runs
-     - no
-     -
-   * - the same
-     - ``tap_epoch_wait_nop_past_parallel:1`` (CI)
-     - yes
-     - tmb_tap_epoch: TAP packet tagged while the port waits
-   * - the same
-     - ``tap_epoch_wait_resets:1`` (long list)
-     - yes, clock 8,819
-     - tmb_tap_epoch: TAP packet tagged while the port waits
-   * - the same
-     - ``tap_epoch_wait_core_reset:1`` (long list)
-     - yes, clock 37,280
-     - tmb_tap_epoch: TAP packet tagged while the port waits
-   * - the same
-     - ROOT_STATUS from the TAP after four TAP resets while a TAP FUSE_PROGRAM is owed
-     - yes, clock 7,621
-     - tmb_tap_epoch: TAP packet tagged while the port waits
-   * - the wait ends one clock late (cleared on ``owed`` in place of ``owed_next``)
-     - ``tap_reset_epoch_wrap:1``
-     - yes, clock 107,120
-     - tmb_tap_epoch: port waits with no response owed to its epoch
-   * - a TAP reset never starts the wait
-     - ``tap_reset_epoch_wrap:1``
-     - yes, clock 30,008
-     - tmb_tap_epoch: wait after a TAP reset disagrees with the responses owed
-   * - the wait ends in the clock after it starts
-     - ``tap_reset_epoch_wrap:1``
-     - yes, clock 30,009
-     - tmb_tap_epoch: wait ended with no response retired
-   * - the egress ignores the wait in its stale pick (mutant M62)
-     - ``tap_reset_epoch_wrap:1``
-     - yes, clock 107,118
-     - tmb_top: TAP response written with no TAP packet injected since the TAP reset for it
-   * - the RTL before the epoch unit, with the session checker added
-     - ``tap_reset_epoch_wrap:1``
-     - yes, clock 107,118
-     - tmb_top: TAP response written with no TAP packet injected since the TAP reset for it
+Each assertion of the two checkers was seen to fire on a fault planted in a copy of the RTL outside
+the product, one fault at a time, in a one-off check that is not a make target. The faults were: the
+injection never tags a TAP packet (``tap_tag`` tied low), the count of responses owed is 1 bit wide
+(``OWED_BITS`` of ``tmb_tap_epoch``), the arbiter ignores the wait, the wait ends one clock late
+(cleared on ``owed`` in place of ``owed_next``) or in the clock after it starts, a TAP reset never
+starts the wait, and the egress ignores the wait in its stale pick. The unmutated design passes the
+same tests. The egress's fault and the arbiter's are mutants M62 and M63, so every ``make mutants``
+repeats them.
 
 In ``tap_reset_epoch_wrap`` the fault that never tags fires at the first retire, in the first case.
-The faults at clocks 30,008 and 30,009 fire in the first case of five resets, which passes through
-the wrap, and those at clocks 107,118 and 107,120 in the first case of four resets. The RTL before
-the epoch unit has neither the tag nor the wait, so its copy of the session checker took the packet
-count from the injection's TAP handshake on a first flit (``tap_valid && tap_ready`` with
-``tap_flit.first``) and had its wait input, which feeds only a cover point, tied low. There the
-session assertion fires two clocks before the egress checker's "tmb_egress: port 1 buffer and
-reservations exceed its size", which we saw in a second run with the session assertion reduced to a
-warning.
+A reset that never starts the wait, and a wait that ends in the clock after it starts, fire in the
+first case of five resets, which passes through the wrap. A wait that ends a clock late, and M62,
+fire in the first case of four resets.
 
-Of the CI tests that we ran first, only ``tap_epoch_wait_host`` keeps two TAP answers owed to one epoch
-at once, and none has a TAP packet ready for the injection while the port waits. A TAP ring packet is
-held in its framer while the root is busy, and a short TAP packet takes about 2,500 clocks to
-arrive, so the wait has normally ended, or the fence still holds the packet, when the packet is
-whole. The M63 copy ran every CI test that we found to reset the TAP (26 runs), and none of them
-tagged a TAP packet during the wait. Two tests of the long list have a TAP packet ready while the
-port waits and kill it. ``tap_epoch_wait_nop_past_parallel``, which writes a TAP NOP during a wait
-behind an answer owed at a node, then joined the CI list, and it kills M63 too.
+Two of the faults need more than that test. The 1-bit count is caught only where two TAP answers are
+owed to one epoch at once. In the check it fired in ``tap_epoch_wait_host``, and not in
+``tap_reset_epoch_wrap``, ``tap_full_fifo`` or seven other CI tests. M63 is caught only when a TAP
+packet is ready for the injection while the port waits. A TAP ring packet is held in its framer while
+the root is busy, and a short TAP packet takes about 2,500 clocks to arrive, so the wait has normally
+ended, or the fence still holds the packet, when the packet is whole. M63 was killed by
+``tap_epoch_wait_nop_past_parallel``, which writes a TAP NOP during a wait behind an answer owed at a
+node, and by ``tap_epoch_wait_resets`` and ``tap_epoch_wait_core_reset`` of the long list, and it
+survived ``tap_reset_epoch_wrap`` and 25 other CI runs that reset the TAP.
 
 Mutants
 -------
@@ -898,13 +829,13 @@ The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults on lines dra
 ``scripts/mutants_draw.sh``, half in control logic, each with the old and new text and the test that
 must catch it. Rows were drawn in three sets, the second across the redundancy analysis, repair chain,
 fuse port, scan unit, ring router, wrapper and fail capture, and each set was committed before its
-first run. The third set (M53 to M60) covers only the lines that the ECC addition added or changed.
-It was drawn with ``MUTANT_SINCE`` set to the last commit before that addition and ``MUTANT_EXCLUDE``
-leaving out the read snapshot of the syndrome log, whose lines may still change. M61 was not drawn.
-It puts back the egress writer's old flush branch, which sent the writer to its drop state for a TAP
-framer error response that the framer had already withdrawn. M62 and M63 were not drawn either. They
-undo the two holds of the TAP epoch wait: M62 lets the egress pick a ring or root response for the
-TAP as current while the port waits, and M63 lets the arbiter take a TAP packet while it waits.
+first run. The third set (M53 to M60) covers only the lines that the ECC addition added or changed. It
+was drawn with ``MUTANT_SINCE`` set to the last commit before that addition and ``MUTANT_EXCLUDE``
+leaving out the read snapshot of the syndrome log, whose lines may still change. M61 was not drawn. It
+sends the egress writer to its drop state for a TAP framer error response that the framer has already
+withdrawn. M62 and M63 were not drawn either. They undo the two holds of the TAP epoch wait: M62 lets
+the egress pick a ring or root response for the TAP as current while the port waits, and M63 lets the
+arbiter take a TAP packet while it waits.
 
 The drawer leaves out generate loop headers and elaboration checks (a condition followed within two
 lines by ``$error`` or ``$fatal``). Their mutants index past an array or raise the check, so they never
@@ -917,9 +848,9 @@ cases of the row's bench, or top-level tests for units that have no bench of the
 the mutant copy, cheapest first as far as their processor time on the unmutated design was known,
 and the first that failed a check was kept. Not every case was tried, so a cheaper one may exist.
 The array rows run top-level tests rather than the slice bench, because one build of the slice bench
-takes about 580 s of processor time against about 35 s for a mutant build of the small harness. M29
-is the exception: no top-level test that we tried kills it, and the slice bench does.
-A newly drawn row names only its bench and fails until a case is chosen for it.
+takes more than ten times the processor time of a mutant build of the small harness. M29 is the
+exception: no top-level test that we tried kills it, and the slice bench does. A newly drawn row names
+only its bench and fails until a case is chosen for it.
 
 ``scripts/mutants_run.sh`` runs the table:
 
@@ -930,8 +861,7 @@ A newly drawn row names only its bench and fails until a case is chosen for it.
 - Each row gets its own copy with the line changed. Slang and the synthesis read must elaborate the
   copy in both builds, whichever build its test uses, because a row must never count as killed in
   one build while the other refuses it. A copy that either refuses does not build. This check costs
-  about 6 s of processor time per row (slang 0.5 s and 1.3 s, the synthesis read 0.8 s and 3.3 s, for
-  the small and the large build).
+  a few seconds of processor time per row.
 - The copy builds only the one binary its test runs, with coverage and the same flags as the test
   stage. Its build folder is placed inside the copy, at the same depth below the sources as the test
   stage's build folder. The builds go through ccache with the repository as its base folder and the
@@ -949,7 +879,8 @@ A newly drawn row names only its bench and fails until a case is chosen for it.
   induction) and counts as proved equivalent only when every proof passes.
 
 The runner takes ``MUTANT_JOBS`` rows at a time, one per core by default, and prints for each row
-its outcome and processor time, and the number killed, proved equivalent, waived and failed.
+its outcome and processor time, and the number killed, proved equivalent, waived and failed. We aim
+at 1,800 s for the stage.
 
 .. list-table::
    :header-rows: 1
@@ -1191,44 +1122,23 @@ its outcome and processor time, and the number killed, proved equivalent, waived
 - Four rows are proved equivalent (M09, M20, M25, M35), each a reset value that is overwritten before
   anything reads it.
 - Two rows are waived, the most the table allows, with their reasons in ``dv/mutants/waivers.tsv``.
-  They put back two faults that had left the table because they do not build: M51 runs the power
-  scheduler's pick loop one array past the end, as M26 did to the loop that held that job before
-  the pick was rewritten, and M52 negates the router's check on its response buffer size, as M40
-  did. Both still fail elaboration in every build, so no test or proof can take them, and the runner
+  M51 runs the power scheduler's pick loop one array past the end, and M52 negates the router's check
+  on its response buffer size. They repeat M26 and M40, which left the table because they do not
+  build. Both fail elaboration in every build, so no test or proof can take them, and the runner
   counts such a row only when the waiver table names it.
 - Rows whose line is gone (M10, M21, M33) and rows that no build reads (M13 and M14, where slang
-  does not parse the doubled negation of ``if (!!trst_n)``) are out of the table. M13 and M14 were
-  killed in the runs before the runner checked that slang reads each copy.
+  does not parse the doubled negation of ``if (!!trst_n)``) are out of the table.
 
-The last ``make mutants`` ran on 3 cores with ``MUTANT_JOBS=3``, after the coverage binaries had been
-built, in two calls: one for the 21 rows on top-level tests or proofs, and one for the 24 rows on
-unit benches. The top-level tests of ``make test COVERAGE=1`` ran on the same cores at the time. Its
-45 rows gave 39 killed, 4 proved equivalent, 2 waived and 0 failed, in 1,414 s of wall time and
-1,765 s of processor time, of which the unmutated runs took 162 s. Of the copies' compiler runs,
-9,581 of 9,715 (98.6%) were found in ccache, 9,185 of 9,265 for the top-level rows and 396 of 450
-for the unit-bench rows. Each row spends about 6 s on its copy and elaboration. A row on a top-level
-test takes 37 to 88 s in all, and a unit-bench row 11 to 60 s, except M29 (219 s) on the slice
-bench. This is within the 1,800 s we aim at for the stage.
+The third set's killing tests were chosen the same way, from the small build's ECC tests, cheapest
+first. M59 sets the sequencer's ECC-view flag in reset. The flag is loaded at every start before a
+test operation uses it, but the wrapper's checker on arrays without ECC refuses the flag from the
+first clock after reset, so M59 is killed and not equivalent.
 
-The third set was run alone with ``MUTANT_JOBS=2`` while other builds shared the machine. Its 8 rows
-gave 8 killed, in 102 s of wall time, each row taking 33 to 42 s of processor time. Its killing tests
-were chosen as above, from the small build's ECC tests that pass on the unmutated design, cheapest
-first. M59 sets the sequencer's ECC-view flag in reset. It looked equivalent on reading, since the
-flag is loaded at every start before a test operation uses it, but the wrapper's checker on arrays
-without ECC refuses the flag from the first clock after reset.
-
-M62 and M63 were run alone with ``MUTANT_JOBS=2``, pinned to three cores while other builds shared
-the machine. The run took 1,072 s of wall time. Its unmutated coverage build of the small harness
-and the reference run of ``tap_reset_epoch_wrap`` took 949 s of processor time, which CI spares
-because the test stage has already built that binary. M62 was killed by the session checker in 112 s
-of processor time, 5 s of it for the copy and elaboration, as its copy compiled again only a few
-files and took the rest from ccache. M63 took 702 s. Its change removes one expression from
+M63's row names ``tap_epoch_wait_nop_past_parallel:1``, a CI test that has a TAP packet ready for
+the injection while the port waits (see Checkers of the TAP epoch). M63 removes one expression from
 the design, and Verilator's numbering of its internal temporaries then shifts in the generated
-headers of most modules, so the copy took few objects from ccache and compiled most of the harness
-again. With ``tap_reset_epoch_wrap`` as its test M63 survived, as did every other CI test that we
-found to reset the TAP at the time. Its row now names ``tap_epoch_wait_nop_past_parallel:1``, and a
-run of that row alone (``make mutants MUTANT_ROWS=M63``, three jobs on three cores) killed it in 632 s
-of processor time, 9 s of it for the copy and elaboration.
+headers of most modules, so its copy takes few objects from ccache and compiles most of the harness
+again.
 
 Continuous integration
 ----------------------
@@ -1248,9 +1158,8 @@ assertion or cover point, two or three times each, and the installed runtime ans
 a call that builds a mask in a loop. That took about half of a top-level test's processor time. Each
 bench therefore links ``dv/sim/assert_control.cpp``, which the linker places in front of the
 runtime's query (its ``--wrap`` option) and which keeps each answer until a call that can change the
-controls. Run by hand side by side on the small coverage model, ``seq_after_reset`` took 54 s of
-processor time without it and 29 to 32 s with it. The mutant runs show that the checkers still fire,
-since 27 of the 48 rows killed in CI are killed by a checker's assertion.
+controls. The mutant runs show that the checkers still fire, since 29 of the 50 rows killed in CI
+are killed by a checker's assertion.
 
 The longer runs stay outside CI:
 
@@ -1384,25 +1293,25 @@ do the RAM wrappers under ``rtl/ram``, which every simulation replaces with the 
 ``dv/ram``. A function whose case arms each end in ``return`` has no counts on those arms in
 Verilator 5.052, so ``order_row`` in ``tmb_march_seq`` assigns one result and returns once.
 
-Exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason, and every coverage build
-reads that file. They cover only code that the design cannot reach, such as the default arm of a
-state machine whose unused encodings are never assigned. Gaps are closed with tests, never with an
-exclusion, and a cover point that no test hits yet is listed as a known miss. The entries go
-by line number, so each names the text of its first line, and the report fails when that line no
-longer holds it. Cover points are the labelled cover properties (``cp_*``) of the bound
-``rtl/sva/tmb_*_cover.sv`` modules, listed as ``module.label`` with their item in
-``dv/coverage/cover_points.txt``. A point that is not in the data fails the report.
-A point that only one build elaborates carries that build's name as a third tab-separated field,
-and only that build's report checks it, so the report of any other build prints it as not checked.
-It still fails that build's report when it is absent from that build's data. A name other than
-``large`` or ``small`` in that field, or a line without a plan item, fails the report. A point known to
-be missed is listed in ``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``)
-and the reason, and is then printed as a known miss.
+Exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason, and every coverage build reads
+that file. They cover only code that the design cannot reach, such as the default arm of a state
+machine whose unused encodings are never assigned. Gaps are closed with tests, never with an
+exclusion, and a cover point that no test hits yet is listed as a known miss. The entries go by line
+number, so each names the text of its first line, and the report fails when that line no longer holds
+it. Cover points are the labelled cover properties (``cp_*``) of the bound ``rtl/sva/tmb_*_cover.sv``
+modules and of the two TAP epoch checkers, listed as ``module.label`` with their item in
+``dv/coverage/cover_points.txt``. A point that is not in the data fails the report. A point that only
+one build elaborates carries that build's name as a third tab-separated field, and only that build's
+report checks it, so the report of any other build prints it as not checked. It still fails that
+build's report when it is absent from that build's data. A name other than ``large`` or ``small`` in
+that field, or a line without a plan item, fails the report. A point known to be missed is listed in
+``dv/coverage/known_misses.txt`` as ``module.label``, the build (or ``any``) and the reason, and is
+then printed as a known miss.
 
 The small build's figures below come from ``make coverage-report`` on the data of ``make test
-COVERAGE=1`` in the last run of ``.ci/run`` on the current RTL (5,649 checks passed). The large
-build's come from ``make coverage-long`` on the RTL before the latest changes to the march sequencer,
-the egress and the TAP bridge, and have not been measured since. Its test stage and long list ran
+COVERAGE=1`` in the last run of ``.ci/run`` (5,676 checks passed). The large build's come from
+``make coverage-long`` on an earlier RTL, before the changes to the march sequencer, the TAP bridge,
+the egress and the injection, and have not been measured since. Its test stage and long list ran
 before the stimuli added for the ECC cover points, so ``ecc_inject``, ``ecc_refusals``,
 ``ecc_tap_reset``, ``ecc_read_during_events`` and ``ecc_gate_traffic`` were then run again on the large
 coverage build, their data replacing that of their first runs, and the report was made over all of it.
@@ -1416,9 +1325,9 @@ coverage build, their data replacing that of their first runs, and the report wa
      - cover points hit
      - known misses
    * - small
-     - 98.54% (875 of 888)
-     - 98.05% (1,613 of 1,645)
-     - 294 of 297
+     - 98.54% (879 of 892)
+     - 98.06% (1,617 of 1,649)
+     - 300 of 303
      - 3
    * - large
      - 98.17% (860 of 876)
@@ -1453,15 +1362,18 @@ We cover these points:
 - Each kind of syndrome event, a dropped event, a full log, acknowledges that remove entries or none,
   and a CLEAR_ECC, SET_ECC or READ_ECC that meets an event, a log entry or a write in its clock.
 - The ECC bits of READ_STATUS and STATUS, and ``irq_ecc`` rising and falling.
+- A TAP reset that brings back an epoch value still owed: the TAP port's wait begins and ends, a reset
+  during it, a stale response dropped and a TAP packet held during it.
 
 They are concurrent SVA ``cover property`` statements in cover modules bound to the RTL beside the
-checkers (``rtl/sva/tmb_*_cover.sv``). They sit in the same ``rtl/sva`` file lists, so every
-simulation with the checkers carries them and no synthesis list reads them. Where an item says
-"every", the points come from generate loops indexed by the specification's own code (opcode, status
-code, array state, stop cause, address order, background, operation kind), so a point name such as
+checkers (``rtl/sva/tmb_*_cover.sv``), except the TAP epoch's points, which sit in its two checkers.
+They sit in the same ``rtl/sva`` file lists, so every simulation with the checkers carries them and no
+synthesis list reads them. Where an item says "every", the points come from generate loops indexed by
+the specification's own code (opcode, status code, array state, stop cause, address order, background,
+operation kind), so a point name such as
 ``tmb_framer_cover.g_port[1].g_opcode[17].g_known.cp_accepted`` reads as START accepted on the TAP
-port. ``dv/coverage/cover_points.txt`` lists all 298 points with their item, and
-``make coverage-report`` checks each of them in the builds that elaborate it.
+port. ``dv/coverage/cover_points.txt`` lists all 304 points with their item, and ``make
+coverage-report`` checks each of them in the builds that elaborate it.
 
 .. list-table:: Cover modules
    :header-rows: 1
@@ -1523,6 +1435,15 @@ port. ``dv/coverage/cover_points.txt`` lists all 298 points with their item, and
      - each kind of event, both code words in one event (large build only), a dropped event, a full
        log, acknowledges that remove entries or none, CLEAR_ECC meeting an event, SET_ECC meeting the
        write that takes a next-write setting, READ_ECC meeting a move into the log
+   * - ``tmb_tap_epoch_checker``
+     - ``tmb_tap_epoch``
+     - 4
+     - the TAP port's wait beginning and ending, a TAP reset during the wait, a TAP reset while its
+       epoch has responses owed
+   * - ``tmb_tap_session_checker``
+     - ``tmb_top``
+     - 2
+     - a TAP response dropped during the wait, a TAP packet waiting in its framer during the wait
 
 Points that cannot occur are not generated: scan data accepted on the TAP port, read-during-write on
 a single-port array, a cut-through tail on the TAP port, a STOP command as the cause of a DONE array,
@@ -1540,9 +1461,9 @@ alone.
 Measured
 ~~~~~~~~
 
-The report of the run above counts 231 of the 234 points hit in the small build. Every point missed in a
-build is listed with its reason in ``dv/coverage/known_misses.txt``. NOT_SUPPORTED is never produced,
-because every opcode that the framer accepts has an arm at the node and at the root. The framer holds
-its response state only when both response slots are full after a failed check, or for one clock after a
-header error, and no CI test puts a core reset there.
+The report of the run above counts 300 of the 303 points hit in the small build. Every point missed in
+a build is listed with its reason in ``dv/coverage/known_misses.txt``. NOT_SUPPORTED is never
+produced, because every opcode that the framer accepts has an arm at the node and at the root. The
+framer holds its response state only when both response slots are full after a failed check, or for
+one clock after a header error, and no CI test puts a core reset there.
 
