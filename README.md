@@ -61,16 +61,14 @@ Each node holds the units below.
                                                                  FIFO per array
 ```
 
-The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is in
-[doc/design.rst](doc/design.rst), the test plan in [doc/verification.rst](doc/verification.rst), the
-timing in [doc/timing.rst](doc/timing.rst), the proofs in [doc/formal.rst](doc/formal.rst), the
-protocol models in [doc/protocol_models.rst](doc/protocol_models.rst) and the design review in
-[doc/design_review.rst](doc/design_review.rst). The register header for software is
+The specification is the [interface specification](doc/interface.rst), the microarchitecture is in
+the [design notes](doc/design.rst), the test plan in [Verification](doc/verification.rst), the timing
+in [Timing](doc/timing.rst), the proofs in [Formal proofs](doc/formal.rst), the protocol models in
+[Protocol models](doc/protocol_models.rst) and the design review in
+[Design review](doc/design_review.rst). The register header for software is
 [include/tmb_regs.h](include/tmb_regs.h).
 
 ## Features
-
-- ECC-protected arrays (slot 2 of both builds): a (72,64) Hsiao code on functional accesses, an ECC test view, syndrome events into a per-node log with counts, a first-uncorrectable register, error injection, the commands SET_ECC, CLEAR_ECC and READ_ECC, and `irq_ecc`. Open points are in doc/known_issues.rst.
 
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a 34-bit PACKET register with per-scan word acceptance, and a
   STATUS snapshot that every capture reads whole, whatever the host does with TCK, crossing to the
@@ -105,6 +103,10 @@ protocol models in [doc/protocol_models.rst](doc/protocol_models.rst) and the de
 - Scan delivery to 8 chains per node at a quarter of the core clock, with a staged double buffer, one
   capture strobe for the whole block, a parked second capture so that loads go on while captures wait,
   and MISR or compare unload.
+- ECC-protected arrays (slot 2 of both builds): a (72,64) Hsiao code on functional accesses, an ECC
+  test view, syndrome events into a per-node log with counts, a first-uncorrectable register, error
+  injection, the commands SET_ECC, CLEAR_ECC and READ_ECC, and `irq_ecc`. Open points are in the
+  known issues (ECC-protected arrays).
 
 ## Running
 
@@ -123,6 +125,7 @@ make test-ra-long      # repair rate on 20,000 fault maps (outside CI)
 make formal-long       # deeper and full proofs (outside CI)
 make synth             # synthesis and timing of both builds (outside CI)
 make pnr               # layout of the small build whole, its report and equivalence checks (outside CI)
+make sim-checkers      # a few top-level tests of the small build in the team's simulator (outside CI)
 make sim-checkers-ci   # the top-level CI list of the small build in the team's simulator (outside CI)
 make gate-small        # the small build's netlist under two tests and from X through reset (outside CI)
 ```
@@ -152,18 +155,18 @@ with no recorded figure says so.
 | layout of the small build whole, `clk` at 2,353 ps and `tck` at 20,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, a minimum and maximum delay on every port, routed netlist equal to the RTL | met. 0 of 548,158 nets unrouted, 0 DRC violations, setup +776.83 ps (slow) and +1,344.30 ps (fast), hold +40.50 ps (slow) and +18.89 ps (fast), no port without both delays, synthesized netlist proved equal to the RTL and routed netlist to the synthesized one | `make pnr` |
 | synthesized netlist of the small build (the netlist that was laid out) | one top-level test passes, every control output known after reset from X | met. `smoke`, `diag_full_rate` and `ecc_gate_traffic` (ECC functional traffic with injected single and double errors) pass, and the netlist leaves reset from X with all thirteen control outputs known, `irq_ecc` included, and finishes boot 2,334 clocks after reset. The large build's netlist has not been simulated | `make gate-small` |
 | March C- on the 4,096-word array, large build | 10N plus at most 32 cycles from START to DONE, in both views | met. 10N+29 (40,989 cycles from the START's last word entering the port to `irq_done`) in the raw view in diagnosis mode and the repaired view in production mode | `make test` (`march_c_budget`) |
-| repair rate on 20,000 random repairable fault maps from a fixed seed | at least 99% of the exhaustive solver | 99.88% (24 maps missed, each needing a failing spare line), measured before the latest sequencer and egress changes, which leave the redundancy search and its bench alone | `make test-ra-long` |
+| repair rate on 20,000 random repairable fault maps from a fixed seed | at least 99% of the exhaustive solver | 99.88% (24 maps missed, each needing a failing spare line), on an earlier RTL whose redundancy search and bench are unchanged | `make test-ra-long` |
 | repair rate through analysis, repair and rerun at top level, large build | at least 99% of the exhaustive solver | met. 320 of 320 solver-repairable maps repaired (100.00%), `repair_rate_top` in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`repair_rate_top`) |
-| frame lock after 100,000 corrupted packets per port | at least 99.9% within two longest packets (520 words) | met as the bench counts, to the sync word of the first good packet accepted: 100.000% on both ports of the large build, worst 507 words on the parallel port and 277 on the TAP port. Counted to that packet's CRC word instead, 99.670% on the parallel port (worst 748 words), below the target (listed), and 100.000% on the TAP port. Measured before the latest sequencer and egress changes, which leave the framers and their bench alone | `make test-framer-long` |
+| frame lock after 100,000 corrupted packets per port | at least 99.9% within two longest packets (520 words) | met as the bench counts, to the sync word of the first good packet accepted: 100.000% on both ports of the large build, worst 507 words on the parallel port and 277 on the TAP port. Counted to that packet's CRC word instead, 99.670% on the parallel port (worst 748 words), below the target (listed), and 100.000% on the TAP port (worst 284). Measured on an earlier RTL whose framers and bench are unchanged | `make test-framer-long` |
 | scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured. Both tests ran in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
 | full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | met. 100.1% at the reset budget of 2048, 100.2% at 1000 and 100.6% at 4096, `full_run_bound` in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`full_run_bound`) |
 | lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI run lint and elab passed and the tests passed 5,676 checks, with no known failure on the CI list. In the last whole run of the long list, on the RTL before the TAP epoch mend, 173 runs passed and `scan_efficiency_status_reads` fails, for the scan target above (listed) | `make lint`, `make elab`, `make test` |
-| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met. Small build in CI: 98.54% of lines (879 of 892) and 98.06% of branches (1,617 of 1,649), 300 of 303 cover points hit and the 3 others listed as known misses. Large build over the CI and long lists, before the latest sequencer and egress changes: 98.17% of lines and 97.78% of branches (1,589 of 1,625), 291 of 295 points hit and 4 known misses | `make coverage`, `make coverage-long` |
-| formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 31 proofs of the CI list passed in the last CI run, the TAP epoch unit's among them (depths in doc/formal.rst). Of `make formal-long`, the four proofs of the asynchronous FIFO passed after the latest changes to the TAP bridge, before the egress's flush mend, which leaves the FIFO alone. The other five, on the ring router, merge table and framer, which the latest changes leave alone, passed before them, among them `ring_router:path_small` to depth 16 in 638 s and `ring_router:tails_deep` to depth 20 in 550 s | `make formal`, `make formal-long` |
+| line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met. Small build in CI: 98.54% of lines (879 of 892) and 98.06% of branches (1,617 of 1,649), 300 of 303 cover points hit and the 3 others listed as known misses. Large build over the CI and long lists, on an earlier RTL (not repeated, listed): 98.17% of lines and 97.78% of branches (1,589 of 1,625), 291 of 295 points hit and 4 known misses | `make coverage`, `make coverage-long` |
+| formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 31 proofs of the CI list passed in the last CI run, the TAP epoch unit's among them (depths in Formal proofs, Results). Of `make formal-long`, all nine proofs passed on an earlier RTL whose asynchronous FIFO, ring router, merge table and framer are unchanged, among them `ring_router:path_small` to depth 16 in 638 s and `ring_router:tails_deep` to depth 20 in 550 s | `make formal`, `make formal-long` |
 | mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 56 rows: 50 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate), in the last CI run | `make mutants` |
-| protocol models | each model within five minutes | the ring model took 250 s of its 300 s limit (4,477,587 states) and the pipeline model 60 s (902,427 states), with `rumur` installed by the target. Both models' results are in doc/protocol_models.rst. Not run again after the latest sequencer and egress changes, which change neither protocol | `make model` |
+| protocol models | each model within five minutes | the ring model took 250 s of its 300 s limit (4,477,587 states) and the pipeline model 60 s (902,427 states), with `rumur` installed by the target. Both models' results are in Protocol models, Running the models. The models are unchanged since that run, and the ring model leaves out TAP resets and epochs | `make model` |
 | CI time | half an hour on 8 cores, 90 minutes on 2 cores, at most 9,000 s of processor time | not shown met by the last run. It took 60 minutes 23 s on 8 cores and 18,890 s of processor time on a machine shared throughout with the long list (four jobs) and the checkers' run in the team's simulator, so its figures are not those of an idle machine (missed, listed). The run before the TAP epoch mend's tests took 25 minutes 9 s and 9,014 s. The 2-core run has not been repeated since the ECC addition (80 minutes 6 s with 8,828 s before it, listed). Stage figures in doc/verification.rst | `.ci/run` |
 
 The CI figures come from runs of `.ci/run` on clean clones, and the other figures from
 the runs that the timing notes, the formal proofs document and the test plan describe. Every missed
-target, unmet check, waiver and run not made is listed in [doc/known_issues.rst](doc/known_issues.rst).
+target, unmet check, waiver and run not made is listed in [Known issues](doc/known_issues.rst).
