@@ -3,14 +3,16 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan followed. Every failing case below was real for the
-plan as first written, and the plan was fixed. The last column names the test or run that exercises
-each case.
+plan as first written, or for the specification and design notes in the TAP epoch wait review, and the
+text was fixed, except where the fix column says that none was needed. The last column names the test
+or run that exercises each case.
 
 A test named alone is a top-level test of the CI list (``make test``). Benches, proofs, the protocol
 models and the long list (``make test-top-long``) are named as such. Every bench and every top-level
-test of the CI list named below passed in the two CI runs that the test plan records, and none of
-them is on the list of known failures, except where a row says so. The protocol models (``make model``) and the long list run
-outside CI, and each row that names one of them says what is known of it.
+test of the CI list named below passed in the last CI run that the test plan records, and none of
+them is on the list of known failures, except where a row says so. The protocol models
+(``make model``) and the long list run outside CI, and each row that names one of them says what is
+known of it.
 
 First review
 ------------
@@ -310,7 +312,7 @@ the design notes.
        would stop and the wait would never end.
      - serious
      - The wait holds a packet only before its first flit is taken. A packet under way finishes, as the
-       specification and the design notes now say.
+       specification and the design notes say.
      - ``tap_epoch_review_short``, and ``tap_epoch_wait_packet_under_way`` in the long list
    * - W2
      - A TAP reset in the clock a packet's first flit is taken could leave the framer and the arbiter
@@ -327,8 +329,8 @@ the design notes.
        a zero count and not on the event of reaching it, no response is picked in the flush clock, and
        a TAP command held by the wait alone does not hold the parallel port.
      - serious
-     - Each holds in the design, which the design notes state. The parallel port is held only while the
-       fence holds a TAP ring command, as before.
+     - None needed. Each holds in the design, which the design notes state. The parallel port is held
+       only while the fence holds a TAP ring command.
      - the TAP epoch proof (``tap_epoch:check`` in ``make formal``), the epoch checker's assertions,
        and ``tap_epoch_wait_host``
    * - W4
@@ -346,8 +348,3 @@ the design notes.
      - minor
      - The text was corrected, and the root command table says "no payload" where a response has none.
      - the TAP epoch proof, with up to four responses on their way
-   * - W6
-     - The known issues, the test plan, the README and this table still described the wrap as open.
-     - minor
-     - The documents were brought up to date.
-     - not applicable, documents only
