@@ -79,26 +79,26 @@ reset the framer drops its reservation without releasing it, because the egress 
 reservations in the same clock.
 
 ``tmb_inject`` takes whole packets from the two framers in turn and tags them with the port's epoch as
-they leave the framer.
-Root commands go to ``tmb_root_ctrl``, the rest to the ring. It counts outstanding ring commands, and a
-root command waits until the count is zero, while no ring packet is injected. A SCAN_CAPTURE that meets
-unanswered ring commands while the root is idle goes to a one-entry park, so the scan data behind it
-goes on. A TAP ring command that the fence would hold stays in its framer, decided a clock ahead from
-its route word, and while it waits the parallel port's root commands are not taken. A multicast allocates a
-merge table entry before its first flit leaves, and is held while the table is full or while its key
-is still in the table. Scan data packets return round the ring to the arbiter, which counts their tails.
+they leave the framer. Root commands go to ``tmb_root_ctrl``, the rest to the ring. It counts
+outstanding ring commands, and a root command waits until the count is zero, while no ring packet is
+injected. A SCAN_CAPTURE that meets unanswered ring commands while the root is idle goes to a
+one-entry park, so the scan data behind it goes on. A TAP ring command that the fence would hold stays
+in its framer, decided a clock ahead from its route word, and while it waits the parallel port's root
+commands are not taken. A multicast allocates a merge table entry before its first flit leaves, and is
+held while the table is full or while its key is still in the table. Scan data packets return round
+the ring to the arbiter, which counts their tails.
 
 ``tmb_tap_epoch``, inside the arbiter, holds the TAP port's 2-bit epoch and, for each of its four
-values, the number of ring and root responses still owed to TAP packets tagged with it (6 bits, because
-one session holds at most 32 reservations of four words or more). A TAP packet adds one as its first flit
-is taken, and the egress retires one, a clock after it picks a TAP ring or root response, written or
-dropped. Every TAP packet is a command with exactly one such response, because scan data comes only from
-the parallel port and the framer answers its own errors. A TAP reset that moves the epoch to a value
-still owed raises ``epoch_wait``. While it is high the arbiter starts no TAP packet, and one it has
-started goes on, so no response of the new session is on its way, and the egress treats every TAP ring or root response as stale. The wait
-falls in the clock after the count of the current value reaches zero, and a reset during the wait
-decides it again for the next value. The wait can only follow four or more resets within the life of
-one command, so it costs nothing in normal use.
+values, the number of ring and root responses still owed to TAP packets tagged with it (6 bits,
+because one session holds at most 32 reservations of four words or more). A TAP packet adds one as its
+first flit is taken, and the egress retires one, a clock after it picks a TAP ring or root response,
+written or dropped. Every TAP packet is a command with exactly one such response, because scan data
+comes only from the parallel port and the framer answers its own errors. A TAP reset that moves the
+epoch to a value still owed raises ``epoch_wait``. While it is high the arbiter starts no TAP packet,
+and one it has started goes on, so no response of the new session is on its way, and the egress treats
+every TAP ring or root response as stale. The wait falls in the clock after the count of the current
+value reaches zero, and a reset during the wait decides it again for the next value. The wait can only
+follow four or more resets within the life of one command, so it costs nothing in normal use.
 
 Ring
 ----
@@ -125,8 +125,9 @@ extra clock.
 
 ``tmb_egress`` takes whole responses from four sources (merge, root controller and the two framers),
 queues each into its port's 128-word buffer with the sync word in front and the CRC behind, and drops
-ring and root responses whose epoch is stale, or that come while the TAP port waits. The framers' own
-error responses belong to the framer's current session and are never stale.
+ring and root responses whose epoch is stale, and every ring or root response for the TAP while the
+TAP port waits. The framers' own error responses belong to the framer's current session and are never
+stale.
 
 Each port's writer writes the sync word, then the response's words as its source hands them over,
 selected by the registered source rather than by the arbiter. A word is folded into the CRC in the
@@ -150,16 +151,16 @@ response being written, whether it is framed by a framer or comes from the ring 
 - the responses the writer has started and whose last word has not yet gone to the bridge,
 - the last words that the bridge still holds unretired.
 
-Their sum at the flush is added to ``stale_drops`` two clocks later. A response cut off while it is being
-written has its remaining words consumed with no second count. The exception is a TAP framer error
-response whose route word the writer has not yet taken. The framer drops that response whole at the
-flush, so the writer goes idle instead of waiting for a tail that never comes. A response still on the ring carries
-the old epoch and is counted when the arbiter picks it stale. A response whose last word the host has
-fetched is not counted. The core learns of a fetch only through the read pointer, though, so a
-``trst_n`` that falls within about two clocks of the TCK edge that removed a response's last word can
-still count that response. A TAP reset through Test-Logic-Reset comes two TCK cycles or more after any
-Update-DR and is exact. The parallel port is never flushed, so its ``stale_drops`` counts stale
-picks alone.
+Their sum at the flush is added to ``stale_drops`` two clocks later. A response cut off while it is
+being written has its remaining words consumed with no second count. The exception is a TAP framer
+error response whose route word the writer has not yet taken. The framer drops that response whole at
+the flush, so the writer goes idle instead of waiting for a tail that never comes. A response still on
+the ring carries the old epoch and is counted when the arbiter picks it stale. A response whose last
+word the host has fetched is not counted. The core learns of a fetch only through the read pointer,
+though, so a ``trst_n`` that falls within about two clocks of the TCK edge that removed a response's
+last word can still count that response. A TAP reset through Test-Logic-Reset comes two TCK cycles or
+more after any Update-DR and is exact. The parallel port is never flushed, so its ``stale_drops``
+counts stale picks alone.
 
 Node
 ----

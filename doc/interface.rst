@@ -133,7 +133,8 @@ to 50 MHz, asynchronous to ``clk``.
        expects sequence 0 with no previous packet. Accepted TAP packets that have not started to
        leave the framer are dropped too, and stay counted in ``accepted``. The clk sides of both TAP
        FIFOs are flushed. The TAP port's epoch advances, so responses queued or in flight for the TAP
-       are dropped. Running tests, the parallel port and every other state are untouched.
+       are dropped (and the TAP port may wait, see Egress reservations and epochs). Running tests, the
+       parallel port and every other state are untouched.
    * - ``rst_n`` low
      - everything on ``clk``, then boot
      - The TCK sides of both TAP FIFOs are flushed through a handshake. PACKET reports not ready until
@@ -606,28 +607,28 @@ Egress reservations and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each port has an egress buffer of 128 words. When a framer accepts a header it reserves room for the
-largest response of the packet's opcode in either build plus four words (sync, route, command and CRC), and it takes no further word
-until the reservation is granted. A header error reserves four words. The reservation is released when
-the response is queued, or at the tail of a scan packet that passed. So the egress never refuses a
-response, and the ring never waits on a slow or stopped reader. A reader that stops reading stalls only
-its own port's input.
+largest response of the packet's opcode in either build plus four words (sync, route, command and
+CRC), and it takes no further word until the reservation is granted. A header error reserves four
+words. The reservation is released when the response is queued, or at the tail of a scan packet that
+passed. So the egress never refuses a response, and the ring never waits on a slow or stopped reader.
+A reader that stops reading stalls only its own port's input.
 
 Each port has a 2-bit epoch, advanced by each reset of that port alone (the TAP reset). Packets are
-tagged with their port's epoch as they leave their framer, so a TAP packet that waits at the injection
-across a TAP reset still runs, and its response is dropped and counted in ``stale_drops``. Responses
-whose epoch is no longer current are dropped at the egress and counted in ``stale_drops``.
+tagged with their port's epoch as they leave their framer. Responses whose epoch is no longer current
+are dropped at the egress and counted in the port's ``stale_drops``, so a TAP packet that waits at the
+injection across a TAP reset still runs and its response is dropped.
 
-Every fourth TAP reset brings the epoch back to a value it had before. When a TAP reset makes the epoch
-a value that a response still on its way carries (the response to a TAP packet that started to leave
-its framer a multiple of four TAP resets earlier), the TAP port waits until every such response has
-reached the egress. While it waits, no further TAP packet starts to leave its framer, a packet already
-leaving finishes, and every ring or root response for the TAP is dropped and counted in
+Every fourth TAP reset brings the epoch back to a value it had before. When a TAP reset makes the
+epoch a value that a response still on its way carries (the response to a TAP packet that started to
+leave its framer a multiple of four TAP resets earlier), the TAP port waits until every such response
+has reached the egress. While it waits, no further TAP packet starts to leave its framer, a packet
+already leaving finishes, and every ring or root response for the TAP is dropped and counted in
 ``stale_drops``. The framer goes on taking words as long as it has room, so the host sees PACKET
 capture in_ready as 0 once the framer is full. Its packets that pass their checks are answered after
-the wait, and its own error responses are not held. The wait lasts until the last of those commands
-has been answered, for example until a FUSE_PROGRAM that holds the root ends, and the parallel port's
-traffic ahead of them adds to it. The parallel port is not held. A TAP reset during the wait applies
-the same rule to the next epoch value, so it ends the wait unless that value is owed too.
+the wait, and its own error responses are not held. The wait lasts until the last owed response has
+reached the egress, for example until a FUSE_PROGRAM that holds the root ends, and the parallel port's
+traffic ahead of that command adds to it. The parallel port is not held. A TAP reset during the wait
+applies the same rule to the next epoch value, so it ends the wait unless that value is owed too.
 
 The TAP reset also drops every response queued for the TAP, in the egress buffer or in the outbound
 FIFO, and counts each response of which a word is dropped once in the TAP port's ``stale_drops``, a
@@ -657,8 +658,9 @@ holds the packets of both ports behind it.
 Scan data packets are posted. They travel the whole ring and return to the root, which counts their
 tails. A node takes its slice of a scan data packet when it is the packet's unicast destination or is in
 its broadcast mask. Such a node forwards the packet's tail only after its scan unit has taken it, so a
-tail back at the root means that every node has the packet staged or dropped. Scan data packets come only from the parallel port, whose epoch is always zero, and
-have no response on the ring, so their epoch tag carries the capture count described under Scan.
+tail back at the root means that every node has the packet staged or dropped. Scan data packets come
+only from the parallel port, whose epoch is always zero, and have no response on the ring, so their
+epoch tag carries the capture count described under Scan.
 
 The ring carries each word on a command and a response channel with credit flow control. A response
 crosses a node in two clocks and a command packet leaves a node in the clock after its last word has
