@@ -614,9 +614,9 @@ passed. So the egress never refuses a response, and the ring never waits on a sl
 A reader that stops reading stalls only its own port's input.
 
 Each port has a 2-bit epoch, advanced by each reset of that port alone (the TAP reset). Packets are
-tagged with their port's epoch as they leave their framer. Responses whose epoch is no longer current
-are dropped at the egress and counted in the port's ``stale_drops``, so a TAP packet that waits at the
-injection across a TAP reset still runs and its response is dropped.
+tagged with their port's epoch as they leave their framer, so a TAP packet that waits at the injection
+across a TAP reset still runs, and its response is dropped and counted in ``stale_drops``. Responses
+whose epoch is no longer current are dropped at the egress and counted in the port's ``stale_drops``.
 
 Every fourth TAP reset brings the epoch back to a value it had before. When a TAP reset makes the
 epoch a value that a response still on its way carries (the response to a TAP packet that started to
