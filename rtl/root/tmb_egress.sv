@@ -33,7 +33,7 @@ module tmb_egress
     input logic [TAP_FIFO_BITS-1:0] tap_fifo_words,
     input logic [TAP_FIFO_BITS-1:0] tap_fifo_answers,
 
-    // TAP RESPONSES RETIRED, for the epoch's count of responses owed
+    // TAP RESPONSES RETIRED
     output logic   tap_retire_valid,
     output epoch_t tap_retire_epoch,
 
@@ -168,7 +168,7 @@ module tmb_egress
     end
 
     // A framer's own error responses belong to its current session, because a port reset empties
-    // the framer, so only ring and root responses are checked against the epoch.
+    // the framer, so only ring and root responses are checked against the epoch and the wait.
     assign pick_stale = ((source_flit[pick].epoch != port_epoch[p]) || port_wait[p])
         && (pick != SOURCE_PARALLEL) && (pick != SOURCE_TAP);
     assign flit = source_flit[source];

@@ -1,12 +1,4 @@
 // The TAP port's epoch, and the responses still owed to each epoch value.
-//
-// Each TAP reset advances the 2-bit epoch. Every TAP packet that leaves its framer is tagged with
-// the epoch and owes one ring or root response, which the egress retires when it picks it, written
-// or dropped. After four resets the epoch takes a value again that an earlier session's responses
-// may still carry. While any response owed to the new value is on its way, epoch_wait is high: the
-// injection takes no TAP packet, so every response that carries the current value is one of an
-// earlier session, and the egress drops it as stale. epoch_wait falls once the last of them is
-// retired, and holds for any number of resets.
 module tmb_tap_epoch
   import tmb_pkg::*;
 #(
@@ -42,6 +34,7 @@ module tmb_tap_epoch
 
   assign next_epoch = tap_epoch + 1'b1;
 
+  // The wait is decided on owed_next to count a retire in the clock of the reset
   always_ff @(posedge clk) begin
     if (rst) begin
       owed <= '0;
