@@ -204,7 +204,8 @@ Proofs
      - as above
      - An earlier session's response that carries the current epoch is dropped during the wait. A
        reset during the wait finds the new epoch owed too and the wait then ends on a retire, after
-       which a response of the new session is written.
+       which a response of the new session is written. The last retire of the next epoch value meets
+       a reset.
      - smtbmc yices, cover
      - cover, 16 clocks
    * - ``merge:check``
@@ -448,10 +449,10 @@ time for the target. Summed over the proofs, it took 362 s of wall time and 328 
 base case and the induction step run side by side. The table below gives that run's figures for
 ``ecc:code`` only.
 
-The two TAP epoch proofs joined the list later, which then holds 31 proofs. They ran alone
-(``make -j2 formal-tap_epoch.check formal-tap_epoch.reach`` on 2 cores of the shared machine, at a load
-average of about 19 from other jobs), and the table gives that run. The rest of the list was not run
-again for them.
+The two TAP epoch proofs joined the list later, which then holds 31 proofs. They ran alone, one
+after the other (``make formal-tap_epoch.check`` and ``make formal-tap_epoch.reach`` on cores 2 to 7
+of the shared machine, at a load average of about 12 from other jobs), and the table gives that run.
+The rest of the list was not run again for them.
 
 .. list-table::
    :header-rows: 1
@@ -470,11 +471,11 @@ again for them.
      - CI
      - proved, induction at depth 10
      - 11 s
-     - 9 s
+     - 13 s
    * - ``tap_epoch:reach``
      - CI
-     - all three covers reached, at steps 6, 8 and 9
-     - 2 s
+     - all four covers reached, at steps 5, 6, 8 and 9
+     - 1 s
      - 1 s
    * - ``fifo:fifo``
      - CI

@@ -196,6 +196,10 @@ module tmb_tap_epoch_props
       cover (pick_request && epoch_wait && (response_epoch[pick_index] == tap_epoch));
       cover (wait_ended && wait_kept_over_reset);
       cover (ended_after_reset && pick_request && !pick_stale);
+
+      // The last retire of the next value meets the reset, so no wait starts
+      cover (tap_reset && retire_valid && (retire_epoch == epoch_t'(tap_epoch + 1'b1))
+             && (dut.owed[retire_epoch] == OWED_BITS'(1)));
     end
   end
 
