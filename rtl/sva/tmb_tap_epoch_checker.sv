@@ -3,7 +3,8 @@ module tmb_tap_epoch_checker
   import tmb_pkg::*;
 #(
     parameter  int OWED_BITS = 6,
-    localparam int EPOCHS    = 1 << EPOCH_BITS
+    localparam int EPOCHS    = 1 << EPOCH_BITS,
+    localparam int MAX_OWED  = 128 / 4  // 128-word buffer, 4-word smallest reservation
 ) (
     input logic                               clk,
     input logic                               rst,
@@ -23,6 +24,11 @@ module tmb_tap_epoch_checker
   assert property (@(posedge clk) disable iff (rst) tag_valid |-> owed[tap_epoch] != '1)
   else $error("tmb_tap_epoch: count of responses owed overflows");
 
+  // A response owed holds its egress reservation until after its retire, and tagging on an epoch
+  // value starts only once nothing is owed to it, so a count holds one session's reservations
+  assert property (@(posedge clk) disable iff (rst) tag_valid |-> int'(owed[tap_epoch]) < MAX_OWED)
+  else $error("tmb_tap_epoch: more responses owed to one epoch than a session can reserve");
+
   // WAIT
   // No packet is tagged while the port waits, and it waits only while responses of an earlier
   // session carry the current epoch
@@ -31,6 +37,9 @@ module tmb_tap_epoch_checker
 
   assert property (@(posedge clk) disable iff (rst) epoch_wait |-> owed[tap_epoch] != '0)
   else $error("tmb_tap_epoch: port waits with no response owed to its epoch");
+
+  assert property (@(posedge clk) disable iff (rst) !epoch_wait && !tap_reset |=> !epoch_wait)
+  else $error("tmb_tap_epoch: wait began without a TAP reset");
 
   // A reset that finds responses owed to the next epoch makes the port wait, and one that finds
   // none does not
