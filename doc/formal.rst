@@ -854,11 +854,13 @@ failed assertion or a missing closing line. The router's scan tail order is asse
 checker.
 
 The TAP epoch properties need the proof's record of each response's session, which simulation does
-not keep. The epoch checker asserts the counts only against wrapping, and the wait only in the
-direction that it needs a response owed to the current epoch. The session checker, bound at the top,
-asserts one half of the session property, that a TAP response is never written with no TAP packet of
-its session to answer. That a response of the session in progress is never dropped has no concurrent
-form, and the tests see it only as a missing answer.
+not keep. The epoch checker asserts the counts against wrapping and against one session's 32
+reservations, and the wait in the direction that it needs a response owed to the current epoch and
+begins only at a TAP reset. The session checker, bound at the top, asserts both halves of the session
+property by count: a TAP response is never written with no TAP packet of its session to answer, and
+never dropped with no response of an ended session on its way. A response of the session in progress
+dropped while ended ones are on their way is seen at the drop of the last of them, and not at all
+when another TAP reset comes first.
 
 The fail FIFO's order is checked by the fail capture checker's own record queue. The checkers keep
 their own models where a property needs one:

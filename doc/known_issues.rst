@@ -125,9 +125,10 @@ Proofs
   machine that is loaded several times over.
 - The TAP epoch proof (``tap_epoch:check``) covers tmb_tap_epoch alone, with the injection's and
   the egress's rules as assumptions and at most 4 responses on their way. That the 6-bit counts hold
-  the up to 32 responses of a session is argued, not proved. Simulation asserts only one half of its
-  session property, that no TAP response is written without a TAP packet of its session. A response
-  of the session in progress dropped as stale would show only as a missing answer.
+  the up to 32 responses of a session is argued, not proved, and simulation asserts the bound.
+  Simulation asserts its session property by count only. A response of the session in progress
+  dropped while responses of ended sessions are on their way is seen at the drop of the last of them,
+  and not at all when another TAP reset comes first.
 - The power scheduler's budget and wait proofs run on an 8-array proof build. The 16-array induction
   did not finish in 300 s, with either induction or abc pdr. Rank writes are free in the budget and
   grant proofs, so the pick order is checked only in simulation, and the wait bound holds for a lone

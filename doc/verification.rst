@@ -782,9 +782,12 @@ with the node also taking a word within 2 clocks and holding scan_hold for at mo
 proved for a word behind it. The properties, depths, results and limits are in ``doc/formal.rst``. Each
 property also exists as concurrent SVA in the bound checkers, which every simulation runs, except the
 CRC form equality, which is about two functions and not about the design, and part of the TAP epoch
-properties. Simulation asserts only that the epoch counts never wrap, that the port waits only while
-its epoch is owed, and that no TAP response is written without a TAP packet of its session, so a
-response of the session in progress dropped as stale would show only as a missing answer.
+properties. Simulation asserts that an epoch count never exceeds the reservations of one session,
+that the port waits only while its epoch is owed and begins to wait only at a TAP reset, that no TAP
+response is written without a TAP packet of its session, and that no TAP response is dropped while
+no response of an ended session is on its way. The last two are kept by count, so a response of the
+session in progress dropped while ended ones are on their way is seen only when the last of those is
+dropped, and not at all when another TAP reset comes first.
 
 Checkers of the TAP epoch
 -------------------------
@@ -792,11 +795,15 @@ Checkers of the TAP epoch
 Two bound checkers watch the TAP port's epoch wait. ``tmb_tap_epoch_checker``, bound to
 ``tmb_tap_epoch``, checks the count of responses owed to each epoch value and the wait. No response
 may be retired that its epoch does not owe, no count may overflow, no TAP packet may be tagged while
-the port waits, the port may wait only while its epoch is owed, a TAP reset must start the wait
-exactly when the new epoch is owed, and the wait may end only on a retire. ``tmb_tap_session_checker``,
-bound to ``tmb_top``, counts the TAP packets injected and the TAP ring and root responses written
-since the last TAP reset, and fails when a response is written with no packet of the session to
-answer. It does not read the epoch tags.
+the port waits, the port may wait only while its epoch is owed, the wait may begin only at a TAP
+reset, a TAP reset must start the wait exactly when the new epoch is owed, and the wait may end only
+on a retire. A count may not reach 32 when a packet is tagged, because each response owed holds one
+of the 128 / 4 smallest reservations of the TAP port's egress buffer until after its retire.
+``tmb_tap_session_checker``, bound to ``tmb_top``, counts the TAP packets injected and the TAP ring
+and root responses written since the last TAP reset, and fails when a response is written with no
+packet of the session to answer. It also counts the TAP ring and root responses on their way, takes
+them as the ended sessions' responses at each TAP reset, and fails when a response is dropped with
+none of those left. It does not read the epoch tags or the unit's counts.
 
 To show that each assertion can fail, we planted one fault at a time in a copy of the RTL outside
 the product, built the small harness in that copy and ran ``tap_reset_epoch_wrap`` on seed 1. These
@@ -871,6 +878,39 @@ ROOT_STATUS is answered once the wait ends.
      - ``tap_reset_epoch_wrap:1``
      - yes, clock 107,118
      - tmb_top: TAP response written with no TAP packet injected since the TAP reset for it
+   * - the egress drops every root response for the TAP as stale
+     - ``tap_sessions_random:1``
+     - yes, clock 5,611
+     - tmb_top: TAP response of the session in progress dropped as stale
+   * - the same
+     - ``tap_every_opcode:1``
+     - yes, clock 157,412
+     - tmb_top: TAP response of the session in progress dropped as stale
+   * - the egress drops every merged or unicast ring response for the TAP as stale
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 16,657
+     - tmb_top: TAP response of the session in progress dropped as stale
+   * - the same
+     - ``tap_sessions_random:1``
+     - yes, clock 8,488
+     - tmb_top: TAP response of the session in progress dropped as stale
+   * - the wait follows the current epoch's count in mid-session (``epoch_wait`` set to
+       ``owed_next[tap_epoch] != '0`` when there is no reset)
+     - ``tap_reset_epoch_wrap:1``
+     - yes, clock 4,870
+     - tmb_tap_epoch: wait began without a TAP reset
+   * - the same
+     - ``tap_sessions_random:1``
+     - yes, clock 5,404
+     - tmb_tap_epoch: wait began without a TAP reset
+   * - retires never reduce the counts
+     - ``tap_every_opcode:1``
+     - yes, clock 256,080
+     - tmb_tap_epoch: more responses owed to one epoch than a session can reserve
+   * - the same
+     - ``tap_sessions_random:1``
+     - no, the run reached its 3,000,000-clock limit in a wait that never ends
+     -
 
 In ``tap_reset_epoch_wrap`` the fault that never tags fires at the first retire, in the first case.
 The faults at clocks 30,008 and 30,009 fire in the first case of five resets, which passes through
@@ -881,6 +921,12 @@ count from the injection's TAP handshake on a first flit (``tap_valid && tap_rea
 session assertion fires two clocks before the egress checker's "tmb_egress: port 1 buffer and
 reservations exceed its size", which we saw in a second run with the session assertion reduced to a
 warning.
+
+The last four faults were planted in one copy of the RTL, each behind a plusarg of its own, and run
+one at a time. ``smoke:1`` sends no TAP ring or root command and passes with each of them, and the
+root response fault also passes ``tap_reset_epoch_wrap:1``, whose only TAP root command is answered
+in an ended session. With retires never counted, the counts of epoch 0 reach 32 only in a test that
+sends 33 TAP packets in one session, and a wait after four resets never ends.
 
 Of the CI tests that we ran first, only ``tap_epoch_wait_host`` keeps two TAP answers owed to one epoch
 at once, and none has a TAP packet ready for the injection while the port waits. A TAP ring packet is
