@@ -204,7 +204,8 @@ Proofs
      - as above
      - An earlier session's response that carries the current epoch is dropped during the wait. A
        reset during the wait finds the new epoch owed too and the wait then ends on a retire, after
-       which a response of the new session is written.
+       which a response of the new session is written. The last retire of the next epoch value meets
+       a reset.
      - smtbmc yices, cover
      - cover, 16 clocks
    * - ``merge:check``
@@ -448,10 +449,10 @@ time for the target. Summed over the proofs, it took 362 s of wall time and 328 
 base case and the induction step run side by side. The table below gives that run's figures for
 ``ecc:code`` only.
 
-The two TAP epoch proofs joined the list later, which then holds 31 proofs. They ran alone
-(``make -j2 formal-tap_epoch.check formal-tap_epoch.reach`` on 2 cores of the shared machine, at a load
-average of about 19 from other jobs), and the table gives that run. The rest of the list was not run
-again for them.
+The two TAP epoch proofs joined the list later, which then holds 31 proofs. They ran alone, one
+after the other (``make formal-tap_epoch.check`` and ``make formal-tap_epoch.reach`` on cores 2 to 7
+of the shared machine, at a load average of about 12 from other jobs), and the table gives that run.
+The rest of the list was not run again for them.
 
 .. list-table::
    :header-rows: 1
@@ -470,11 +471,11 @@ again for them.
      - CI
      - proved, induction at depth 10
      - 11 s
-     - 9 s
+     - 13 s
    * - ``tap_epoch:reach``
      - CI
-     - all three covers reached, at steps 6, 8 and 9
-     - 2 s
+     - all four covers reached, at steps 5, 6, 8 and 9
+     - 1 s
      - 1 s
    * - ``fifo:fifo``
      - CI
@@ -853,11 +854,13 @@ failed assertion or a missing closing line. The router's scan tail order is asse
 checker.
 
 The TAP epoch properties need the proof's record of each response's session, which simulation does
-not keep. The epoch checker asserts the counts only against wrapping, and the wait only in the
-direction that it needs a response owed to the current epoch. The session checker, bound at the top,
-asserts one half of the session property, that a TAP response is never written with no TAP packet of
-its session to answer. That a response of the session in progress is never dropped has no concurrent
-form, and the tests see it only as a missing answer.
+not keep. The epoch checker asserts the counts against wrapping and against one session's 32
+reservations, and the wait in the direction that it needs a response owed to the current epoch and
+begins only at a TAP reset. The session checker, bound at the top, asserts both halves of the session
+property by count: a TAP response is never written with no TAP packet of its session to answer, and
+never dropped with no response of an ended session on its way. A response of the session in progress
+dropped while ended ones are on their way is seen at the drop of the last of them, and not at all
+when another TAP reset comes first.
 
 The fail FIFO's order is checked by the fail capture checker's own record queue. The checkers keep
 their own models where a property needs one:

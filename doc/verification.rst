@@ -782,9 +782,12 @@ with the node also taking a word within 2 clocks and holding scan_hold for at mo
 proved for a word behind it. The properties, depths, results and limits are in Formal proofs. Each
 property also exists as concurrent SVA in the bound checkers, which every simulation runs, except the
 CRC form equality, which is about two functions and not about the design, and part of the TAP epoch
-properties. Simulation asserts only that the epoch counts never wrap, that the port waits only while
-its epoch is owed, and that no TAP response is written without a TAP packet of its session, so a
-response of the session in progress dropped as stale would show only as a missing answer.
+properties. Simulation asserts that an epoch count never exceeds the reservations of one session,
+that the port waits only while its epoch is owed and begins to wait only at a TAP reset, that no TAP
+response is written without a TAP packet of its session, and that no TAP response is dropped while
+no response of an ended session is on its way. The last two are kept by count, so a response of the
+session in progress dropped while ended ones are on their way is seen only when the last of those is
+dropped, and not at all when another TAP reset comes first.
 
 Checkers of the TAP epoch
 -------------------------
@@ -792,19 +795,25 @@ Checkers of the TAP epoch
 Two bound checkers watch the TAP port's epoch wait. ``tmb_tap_epoch_checker``, bound to
 ``tmb_tap_epoch``, checks the count of responses owed to each epoch value and the wait. No response
 may be retired that its epoch does not owe, no count may overflow, no TAP packet may be tagged while
-the port waits, the port may wait only while its epoch is owed, a TAP reset must start the wait
-exactly when the new epoch is owed, and the wait may end only on a retire. ``tmb_tap_session_checker``,
-bound to ``tmb_top``, counts the TAP packets injected and the TAP ring and root responses written
-since the last TAP reset, and fails when a response is written with no packet of the session to
-answer. It does not read the epoch tags.
+the port waits, the port may wait only while its epoch is owed, the wait may begin only at a TAP
+reset, a TAP reset must start the wait exactly when the new epoch is owed, and the wait may end only
+on a retire. A count may not reach 32 when a packet is tagged, because each response owed holds one
+of the 128 / 4 smallest reservations of the TAP port's egress buffer until after its retire.
+``tmb_tap_session_checker``, bound to ``tmb_top``, counts the TAP packets injected and the TAP ring
+and root responses written since the last TAP reset, and fails when a response is written with no
+packet of the session to answer. It also counts the TAP ring and root responses on their way, takes
+them as the ended sessions' responses at each TAP reset, and fails when a response is dropped with
+none of those left. It does not read the epoch tags or the unit's counts.
 
 Each assertion of the two checkers was seen to fire on a fault planted in a copy of the RTL outside
 the product, one fault at a time, in a one-off check that is not a make target. The faults were: the
 injection never tags a TAP packet (``tap_tag`` tied low), the count of responses owed is 1 bit wide
 (``OWED_BITS`` of ``tmb_tap_epoch``), the arbiter ignores the wait, the wait ends one clock late
 (cleared on ``owed`` in place of ``owed_next``) or in the clock after it starts, a TAP reset never
-starts the wait, and the egress ignores the wait in its stale pick. The unmutated design passes the
-same tests. The egress's fault and the arbiter's are mutants M62 and M63, so every ``make mutants``
+starts the wait, the egress ignores the wait in its stale pick, the egress drops every TAP root
+response or every merged or unicast TAP ring response as stale, the wait follows the current epoch's
+count in mid-session, and retires never reduce the counts. The unmutated design passes the same
+tests. The egress's wait fault and the arbiter's are mutants M62 and M63, so every ``make mutants``
 repeats them.
 
 In ``tap_reset_epoch_wrap`` the fault that never tags fires at the first retire, in the first case.
@@ -821,6 +830,12 @@ ended, or the fence still holds the packet, when the packet is whole. M63 was ki
 ``tap_epoch_wait_nop_past_parallel``, which writes a TAP NOP during a wait behind an answer owed at a
 node, and by ``tap_epoch_wait_resets`` and ``tap_epoch_wait_core_reset`` of the long list, and it
 survived ``tap_reset_epoch_wrap`` and 25 other CI runs that reset the TAP.
+
+The session checker's drop check and the epoch checker's check that the wait begins only at a TAP
+reset fired in ``tap_sessions_random`` and in ``tap_reset_epoch_wrap`` or ``tap_every_opcode``.
+``smoke`` sends no TAP ring or root command and passes with each of those faults. With retires never
+counted, a count reaches 32 only in a test that sends 33 TAP packets in one session
+(``tap_every_opcode``), and a wait after four resets never ends.
 
 Mutants
 -------
