@@ -302,6 +302,8 @@ void ModelBridge::take_tap_reset(bool answers_queued) {
         harness.check(reads_only(item.request.opcode()),
                       "the model cannot tell whether " + item.request.describe() +
                           " left the TAP framer before the reset, and it changes the block's state");
+      } else if (model_->tap_waiting) {
+        held_dropped_++;
       }
     } else if (item.answer) {
       if (answers_queued && model_->tap_on_way.count(item.answer)) model_->tap_arrive(item.answer);
@@ -309,6 +311,7 @@ void ModelBridge::take_tap_reset(bool answers_queued) {
     }
   }
   model_->tap_reset(framer_answers);
+  if (model_->tap_waiting && tap_wait_sure()) sure_waits_++;
 
   // An old answer that the test has not said to be on its way has usually reached the egress long
   // before its epoch comes back, so the model counts it now and does not wait. Until the test says
@@ -407,18 +410,21 @@ void ModelBridge::tap_flush(bool fence_free) {
 
 // A packet held by the wait was answered, so every answer the wait was for has reached the egress
 void ModelBridge::end_tap_wait(const std::string& answered) {
+  bool checked = false;
   for (auto owed = owed_.begin(); owed != owed_.end();) {
     auto found = model_->tap_on_way.find(owed->first);
     if (found == model_->tap_on_way.end() || found->second != model_->tap_epoch) {
       ++owed;
       continue;
     }
+    checked = checked || static_cast<bool>(owed->second.on_way);
     harness.check(!(owed->second.on_way && owed->second.on_way()),
                   answered + " came out while the answer to " + owed->second.request.describe() +
                       " of an earlier TAP session, which carries the same epoch, was still on its way");
     model_->tap_arrive(owed->first);
     owed = owed_.erase(owed);
   }
+  if (checked) held_answered_++;
 }
 
 bool ModelBridge::tap_next_wait_known() const {

@@ -167,8 +167,10 @@ class ModelBridge {
   void core_reset_assert();    // rst_n low; expectations and the model are dropped
   void core_reset_release();   // rst_n high; a fresh model, both ports restart at sequence 0
   // at_release runs as soon as the reset ends, for an access in its first cycle. With answers_queued
-  // the caller knows that every outstanding TAP answer has reached the egress, so the model counts each
-  // in stale_drops. Otherwise timing decides whether they are counted by the next READ_COUNTERS.
+  // the model counts every outstanding TAP answer now, as if it had reached the egress, and then does
+  // not wait for it. A test may pass it early only when nothing reads the counters or sends a TAP
+  // packet before the answers arrive. Otherwise the answers stay owed until the test says they have
+  // arrived (tap_answers_at_egress) or an answer of a packet held by the wait shows it.
   void tap_reset_pin(uint64_t low_ps = 40000, const std::function<void()>& at_release = nullptr,
                      bool answers_queued = false);
   void tap_reset_tms(const std::function<void()>& at_release = nullptr, bool answers_queued = false);
@@ -201,6 +203,12 @@ class ModelBridge {
   uint64_t tap_stale_open() const { return owed_.size() + maybe_left_ + stale_allowance_[kTapPort]; }
   // Answers of earlier sessions counted before anything showed that they had arrived
   uint64_t tap_stale_assumed() const { return assumed_; }
+  // How often the model's wait was exercised: resets after which it waited for an answer surely on
+  // its way, packets held by such a wait that a reset dropped, and held packets answered while an
+  // answer they waited for had its on-way condition checked
+  uint64_t tap_sure_waits() const { return sure_waits_; }
+  uint64_t tap_held_dropped() const { return held_dropped_; }
+  uint64_t tap_held_answered() const { return held_answered_; }
   bool wait_boot(uint64_t max_cycles = 200000);
 
   // SENDING
@@ -388,6 +396,9 @@ class ModelBridge {
   std::map<uint64_t, Owed> owed_;  // TAP answers of earlier sessions, by the model's id
   uint64_t maybe_left_ = 0;
   uint64_t assumed_ = 0;
+  uint64_t sure_waits_ = 0;
+  uint64_t held_dropped_ = 0;
+  uint64_t held_answered_ = 0;
   uint64_t predicted_words_[2] = {0, 0};
   uint64_t last_word_cycle_ = 0;
   uint64_t last_word_target_ = 0;
