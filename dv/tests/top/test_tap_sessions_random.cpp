@@ -69,6 +69,7 @@ struct Holder {
 };
 
 enum class Scenario { kFree, kTapHolder, kParallelHolder };
+enum class HeldKind { kDraw, kProgram, kBoot };
 
 const char* scenario_name(Scenario scenario) {
   switch (scenario) {
@@ -102,9 +103,6 @@ class Sessions {
   bool long_form;
   std::map<std::string, int> counts;
   int resets = 0;
-  int waits = 0;             // resets after which the port waited for an old answer
-  int dropped_in_wait = 0;   // packets sent during a wait that a later reset dropped
-  int answered_after = 0;    // packets sent during a wait and answered after it
 
   int nodes() const { return session.nodes(); }
   int owner(int node) const { return node % 2; }
@@ -468,11 +466,10 @@ class Sessions {
                   name + ": " + std::to_string(bridge.tap_stale_open() + bridge.tap_stale_assumed()) +
                       " TAP answers whose count the model leaves to timing");
     const Packet counters = session.command(to_root(), TMB_OP_READ_COUNTERS);
-    if (counters.payload.size() == 20) {
-      harness.check(counters.payload[19] == bridge.model().stale_drops[kTapPort],
-                    name + ": TAP stale_drops " + std::to_string(counters.payload[19]) + ", the model's " +
-                        std::to_string(bridge.model().stale_drops[kTapPort]));
-    }
+    harness.require(counters.payload.size() == 20, name + ": READ_COUNTERS " + counters.describe());
+    harness.check(counters.payload[19] == bridge.model().stale_drops[kTapPort],
+                  name + ": TAP stale_drops " + std::to_string(counters.payload[19]) + ", the model's " +
+                      std::to_string(bridge.model().stale_drops[kTapPort]));
   }
 
   // Words a boot reads when copy A holds a valid signature with no bit to correct, or zero. Only then
@@ -495,11 +492,12 @@ class Sessions {
 
   // HOLDERS
   // Sends the held command; false when the model says it would not hold the root
-  bool start_holder(int port, int reset_count) {
+  bool start_holder(int port, int reset_count, HeldKind kind) {
     if (any_busy()) return false;
     Holder item;
     const uint64_t boot_words = clean_signature_words();
-    item.program = harness.chance(0.7) || boot_words == 0;
+    if (kind == HeldKind::kBoot) harness.require(boot_words != 0, "no clean fuse signature for a FUSE_BOOT");
+    item.program = kind == HeldKind::kProgram || (kind == HeldKind::kDraw && (harness.chance(0.7) || boot_words == 0));
     item.words = item.program ? signature_words() : boot_words;
     if (item.words > TMB_FUSE_COPY_WORDS) return false;
 
@@ -531,11 +529,6 @@ class Sessions {
     if (waiting && (!bridge.tap_wait_known() || (!last && !holder_lasts()))) return;
     if (waiting) {
       request(kTapPort, kState | kRoot);
-      if (last) {
-        answered_after++;
-      } else {
-        dropped_in_wait++;
-      }
       return;
     }
     if (holder) {
@@ -603,7 +596,6 @@ class Sessions {
         counts["TMS reset"]++;
       }
       resets++;
-      if (bridge.tap_waiting() && bridge.tap_wait_known()) waits++;
       if (bridge.verbose) {
         harness.note("reset " + std::to_string(index + 1) + " of " + std::to_string(count) + ": epoch " +
                      std::to_string(bridge.model().tap_epoch) + (bridge.tap_waiting() ? ", waiting" : "") +
@@ -626,7 +618,7 @@ class Sessions {
   }
 
   // ONE ROUND: traffic, maybe a held root command, a burst of resets and a last session
-  void round(int index, Scenario scenario, int reset_count, bool core_reset) {
+  void round(int index, Scenario scenario, int reset_count, HeldKind kind, bool core_reset) {
     const std::string name = "round " + std::to_string(index) + " (" + scenario_name(scenario) + ", " +
                              std::to_string(reset_count) + " TAP resets)";
     traffic(static_cast<int>(harness.random_range(1, long_form ? 5 : 2)));
@@ -637,7 +629,8 @@ class Sessions {
     if (scenario != Scenario::kFree) {
       settle();
       finish_runs();
-      if (!start_holder(scenario == Scenario::kTapHolder ? kTapPort : kParallel, reset_count)) scenario = Scenario::kFree;
+      harness.require(start_holder(scenario == Scenario::kTapHolder ? kTapPort : kParallel, reset_count, kind),
+                      name + ": the held command could not be sent");
     }
     if (scenario == Scenario::kFree) {
       // Answers left queued or partly fetched at the first reset, each counted once there
@@ -667,9 +660,10 @@ class Sessions {
       if (fence_held() && holder_lasts() && harness.chance(0.5)) request(kTapPort, kState);
     }
 
-    const int waits_before = waits;
+    const uint64_t waits_before = bridge.tap_sure_waits();
     burst(reset_count, tap_root_allowed, parallel_ring);
-    harness.note(name + ": the TAP port waited after " + std::to_string(waits - waits_before) + " of the resets" +
+    harness.note(name + ": the model waited after " + std::to_string(bridge.tap_sure_waits() - waits_before) +
+                 " of the resets" +
                  (holder ? (holder_in_flight() ? ", the held command still runs" : ", the held command has ended")
                          : std::string()));
 
@@ -680,7 +674,6 @@ class Sessions {
       const bool waiting = bridge.tap_waiting();
       if (waiting) {
         request(kTapPort, kAny);
-        answered_after++;
       } else if (holder_in_flight()) {
         if (!fence_held()) break;
         request(kTapPort, kState);
@@ -688,6 +681,13 @@ class Sessions {
         request(kTapPort, kAny);
       }
       tap_fetch();
+    }
+
+    // A packet held by a wait the model is sure of, answered before any marker, so that its answer is
+    // checked against the old answer still on its way
+    if (bridge.tap_waiting() && bridge.tap_wait_known()) {
+      if (bridge.model().tap_framer.empty()) send(kTapPort, to_node(random_own(kTapPort)), TMB_OP_NOP);
+      settle();
     }
 
     // The held command ends, then every answer and the counters
@@ -747,24 +747,29 @@ void run_sessions(Harness& harness, bool long_form) {
   sessions.scan_clocks = harness.cycle() - scan_start;
   sessions.configure_all();
 
-  // Seed 1 and the CI form cover each held command and long bursts in a fixed order; the others draw
+  // The CI form runs a fixed plan (a TAP FUSE_PROGRAM, a parallel FUSE_BOOT, a round with no held
+  // command, then a TAP FUSE_PROGRAM across nine resets). The long form draws its rounds.
   struct Plan {
     Scenario scenario;
     int resets;
+    HeldKind kind;
   };
   std::vector<Plan> plans;
   if (!long_form) {
-    plans = {{Scenario::kTapHolder, 4}, {Scenario::kParallelHolder, 8}, {Scenario::kFree, 5}, {Scenario::kTapHolder, 9}};
+    plans = {{Scenario::kTapHolder, 4, HeldKind::kProgram},
+             {Scenario::kParallelHolder, 8, HeldKind::kBoot},
+             {Scenario::kFree, 5, HeldKind::kDraw},
+             {Scenario::kTapHolder, 9, HeldKind::kProgram}};
   } else {
     const int rounds = 16;
     for (int index = 0; index < rounds; index++) {
       const Scenario scenario = static_cast<Scenario>(harness.random_range(0, 2));
-      plans.push_back({scenario, static_cast<int>(harness.random_range(1, 9))});
+      plans.push_back({scenario, static_cast<int>(harness.random_range(1, 9)), HeldKind::kDraw});
     }
   }
   const int core_round = long_form ? static_cast<int>(harness.random_range(1, plans.size() - 1)) : -1;
   for (size_t index = 0; index < plans.size(); index++) {
-    sessions.round(static_cast<int>(index), plans[index].scenario, plans[index].resets,
+    sessions.round(static_cast<int>(index), plans[index].scenario, plans[index].resets, plans[index].kind,
                    static_cast<int>(index) == core_round);
   }
 
@@ -779,10 +784,17 @@ void run_sessions(Harness& harness, bool long_form) {
   sessions.check_counters("end");
   sessions.check_fuses("end");
   sessions.note_counts();
-  harness.note(std::to_string(sessions.resets) + " TAP resets, " + std::to_string(sessions.waits) +
-               " followed by a wait, " + std::to_string(sessions.dropped_in_wait) +
-               " packets sent during a wait and dropped by a reset, " + std::to_string(sessions.answered_after) +
-               " answered after a wait, " + std::to_string(bridge.compared()) + " answers compared with the model");
+  const uint64_t waits = bridge.tap_sure_waits();
+  const uint64_t dropped = bridge.tap_held_dropped();
+  const uint64_t answered = bridge.tap_held_answered();
+  const std::string exercised = std::to_string(waits) + " resets followed by a wait of the model, " +
+                                std::to_string(dropped) + " packets held by a wait and dropped by a reset, " +
+                                std::to_string(answered) + " held packets answered while an old answer was followed";
+  harness.note(std::to_string(sessions.resets) + " TAP resets, " + exercised + ", " +
+               std::to_string(bridge.compared()) + " answers compared with the model");
+
+  // The plan must reach the wait and answer a packet held by it, and the long form must also drop one
+  harness.check(waits > 0 && answered > 0 && (!long_form || dropped > 0), "the wait was not exercised: " + exercised);
   session.finish();
 }
 
