@@ -17,6 +17,7 @@ constexpr uint64_t kPulseShortPs = 2000;
 constexpr uint64_t kPulseLongPs = 7000;
 constexpr uint64_t kSelectWait = 100000;
 constexpr uint64_t kRootWait = 400000;
+constexpr uint64_t kRootToEgress = 200;  // after a parallel root answer, for the TAP answer formed ahead of it
 constexpr uint64_t kScanClocks = 6000;
 constexpr uint64_t kNopWait = 200000;
 constexpr int kQuietScans = 10;
@@ -83,31 +84,34 @@ void run_case(Session& session, SelectWatch& watch, const WaitCase& item) {
   harness.require(harness.wait_until([&] { return watch.rise != 0; }, kSelectWait),
                   name + ": fuse_select did not rise after FUSE_PROGRAM");
   harness.require(bridge.outstanding(kTapPort) == 1, name + ": FUSE_PROGRAM is not outstanding");
+  bridge.tap_on_way(program, [&watch] { return watch.rise != 0 && watch.busy_end == 0; });
 
   // TAP RESETS WHILE THE ROOT PROGRAMS
-  // The old answer reaches the egress when FUSE_PROGRAM ends, long before the counters are read, so
-  // the model counts it at the first reset and the later resets find nothing outstanding.
   for (char kind : kinds) {
     harness.advance_ps(harness.random_range(0, Harness::kClockPeriodPs - 1));
     if (kind == 'P') {
-      bridge.tap_reset_pin(harness.random_range(kPulseShortPs, kPulseLongPs), nullptr, true);
+      bridge.tap_reset_pin(harness.random_range(kPulseShortPs, kPulseLongPs));
     } else {
-      bridge.tap_reset_tms(nullptr, true);
+      bridge.tap_reset_tms();
     }
     tap.shift_ir(kIrPacket);
   }
   harness.note(name + ": resets ended " + std::to_string(harness.cycle() - watch.rise) +
                " clocks after fuse_select rose");
   harness.require(watch.busy_end == 0, name + ": the resets outlasted the first fuse word's busy time");
-  harness.require(bridge.model().stale_drops[kTapPort] == stale_before + 1,
-                  name + ": the model counted " + std::to_string(bridge.model().stale_drops[kTapPort] - stale_before) +
-                      " TAP stale drops");
+  harness.require(bridge.tap_waiting() == (item.resets % 4 == 0) && bridge.tap_wait_known(),
+                  name + ": the model " + (bridge.tap_waiting() ? "waits" : "does not wait") + " after the resets");
 
   // PARALLEL ROOT_STATUS BEHIND THE FUSE_PROGRAM
   const Packet marker = bridge.request(to_root(), TMB_OP_ROOT_STATUS);
   bridge.send(marker);
   bridge.wait(marker, kRootWait);
   watch.armed = false;
+  harness.step(kRootToEgress);
+  bridge.tap_answers_at_egress();
+  harness.require(bridge.model().stale_drops[kTapPort] == stale_before + 1,
+                  name + ": the model counted " + std::to_string(bridge.model().stale_drops[kTapPort] - stale_before) +
+                      " TAP stale drops");
   const uint64_t busy_clocks = watch.busy_end - watch.busy_rise;
   harness.note(name + ": ROOT_STATUS answered " + std::to_string(harness.cycle() - watch.rise) +
                " clocks after fuse_select rose, the first word busy for " + std::to_string(busy_clocks) + " clocks");
@@ -192,8 +196,7 @@ void run_cases(Harness& harness, const std::vector<WaitCase>& cases) {
 
 // TAP RESETS WHILE A TAP FUSE_PROGRAM HOLDS THE ROOT
 
-// An assertion in the design ends a test, so the long test runs the counts that bring the epoch back
-// last. The short test starts with eight resets, so that a failure at eight is not hidden by one at four.
+// The counts that bring the epoch back run last, eight before four in the short form
 TMB_TEST(tap_epoch_wait, 4000000) {
   std::vector<WaitCase> cases;
   const uint64_t seed = harness.options().seed;

@@ -5,10 +5,9 @@ using namespace tmb;
 
 namespace {
 
-constexpr bool kAnswersQueued = true;
 constexpr uint64_t kResetLowPs = 20000;
 constexpr int kIdleBetweenResets = 2;  // TCK cycles in Run-Test/Idle
-constexpr uint64_t kCrcWordDelay = 40;
+constexpr uint64_t kBootStart = 20000;
 constexpr uint64_t kLeaveFramer = 60;
 constexpr uint64_t kRootToHost = 200;  // root answer to parallel arrival, several times over
 constexpr uint64_t kAnswerSettle = 3000;
@@ -50,33 +49,39 @@ void run_case(Session& session, const EpochCase& item) {
 
   // OLD REQUEST
   std::optional<Packet> parallel_boot;
+  Packet old;
   if (item.held == Held::kTapBoot) {
-    bridge.send(bridge.request(to_root(), TMB_OP_FUSE_BOOT, {}, kTapPort), kTapPort);
+    old = bridge.request(to_root(), TMB_OP_FUSE_BOOT, {}, kTapPort);
+    bridge.send(old, kTapPort);
   } else {
     // The CRC word is held back until the parallel FUSE_BOOT holds the root
-    std::vector<uint32_t> words = bridge.request(to_root(), TMB_OP_ROOT_STATUS, {}, kTapPort).frame();
+    old = bridge.request(to_root(), TMB_OP_ROOT_STATUS, {}, kTapPort);
+    std::vector<uint32_t> words = old.frame();
     const uint32_t crc_word = words.back();
     words.pop_back();
     bridge.send_words(words, kTapPort);
     parallel_boot = bridge.request(to_root(), TMB_OP_FUSE_BOOT);
     bridge.send(*parallel_boot);
-    harness.step(kCrcWordDelay);
+    harness.require(harness.wait_until([&] { return harness.fuse_select(); }, kBootStart),
+                    name + ": the parallel FUSE_BOOT did not start");
     bridge.send_words({crc_word}, kTapPort);
   }
   harness.step(kLeaveFramer);
   harness.require(bridge.outstanding(kTapPort) == 1, name + ": the old TAP request is not outstanding");
 
+  // The old answer is formed only once the root is free again, which the marker below shows to come
+  // after the resets
+  bool root_free_seen = false;
+  bridge.tap_on_way(old, [&root_free_seen] { return !root_free_seen; });
+
   // TAP RESETS
-  // The old answer reaches the egress long before the counters are read, so the model counts it at
-  // the first reset. The later resets find nothing outstanding.
   for (int reset = 0; reset < item.resets; reset++) {
-    bridge.tap_reset_pin(kResetLowPs, nullptr, kAnswersQueued);
+    bridge.tap_reset_pin(kResetLowPs);
     tap.idle(kIdleBetweenResets);
   }
   const uint64_t last_reset = harness.cycle();
-  harness.require(bridge.model().stale_drops[kTapPort] == 1,
-                  name + ": the model counted " + std::to_string(bridge.model().stale_drops[kTapPort]) +
-                      " TAP stale drops");
+  harness.require(bridge.tap_waiting() == (item.resets % 4 == 0) && bridge.tap_wait_known(),
+                  name + ": the model " + (bridge.tap_waiting() ? "waits" : "does not wait") + " after the resets");
 
   // ROOT FREE AGAIN
   // A parallel root command behind the old one is answered only after it, so a late answer shows
@@ -92,6 +97,12 @@ void run_case(Session& session, const EpochCase& item) {
                   name + ": the root was free " + std::to_string(root_free - last_reset) +
                       " clocks after the last reset, so the old answer may have been queued before it");
   harness.note(name + ": root free " + std::to_string(root_free - last_reset) + " clocks after the last reset");
+  harness.step(kRootToHost);
+  root_free_seen = true;
+  bridge.tap_answers_at_egress();
+  harness.require(bridge.model().stale_drops[kTapPort] == 1,
+                  name + ": the model counted " + std::to_string(bridge.model().stale_drops[kTapPort]) +
+                      " TAP stale drops");
   harness.step(kAnswerSettle);
 
   // NO WORD OF THE OLD ANSWER
@@ -126,8 +137,7 @@ void run_case(Session& session, const EpochCase& item) {
 TMB_TEST(tap_reset_epoch_wrap, 2000000) {
   Session session(harness);
 
-  // Four resets bring the 2-bit epoch back to the old answer's tag. They run last, because an
-  // assertion in the design ends the test.
+  // Four resets bring the 2-bit epoch back to the old answer's tag
   const std::vector<EpochCase> cases{
       {Held::kBehindParallel, 3}, {Held::kBehindParallel, 5}, {Held::kTapBoot, 3},
       {Held::kTapBoot, 5},        {Held::kBehindParallel, 4}, {Held::kTapBoot, 4},
