@@ -26,6 +26,8 @@ constexpr uint64_t kPulseShortPs = 2000;
 constexpr uint64_t kPulseLongPs = 7000;
 constexpr int kQuietScans = 10;
 constexpr int kProgramClocks = 600;     // fuse_clk periods with fuse_busy high for each programmed word
+constexpr int64_t kBufferAhead = 16;     // RUN_RA commands at node 0 with its buffer full, one of them running
+constexpr uint64_t kRootToEgress = 200;  // after a parallel answer, for a TAP answer formed ahead of it
 
 std::string number(int64_t value) { return std::to_string(value); }
 
@@ -79,16 +81,21 @@ void new_session(Session& session, std::optional<Packet> nop, const std::string&
   harness.check(late == 0, name + ": " + number(late) + " words came out after the NOP answer");
 }
 
-// Both answers dropped and counted once each, nothing lost in a framer
-void check_two_stale(Session& session, const Packet& before, const std::string& name) {
+// Both answers dropped and counted once each, nothing lost in a framer. With old_open the old packet
+// may have been dropped in its framer, which leaves its answer uncounted.
+void check_two_stale(Session& session, const Packet& before, uint32_t model_before, bool old_open,
+                     const std::string& name) {
   Harness& harness = session.harness;
   const Packet after = read_counters(session, name);
-  const Model& model = session.bridge.model();
   const int64_t stale = static_cast<int64_t>(after.payload[kTapStaleDrops]) - before.payload[kTapStaleDrops];
-  harness.check(stale == 2, name + ": TAP stale_drops rose by " + number(stale) + ", expected 2 (old answer and packet)");
-  harness.check(after.payload[kTapStaleDrops] == model.stale_drops[kTapPort],
-                name + ": TAP stale_drops is " + number(after.payload[kTapStaleDrops]) + ", the model has " +
-                    number(model.stale_drops[kTapPort]));
+  const int64_t want = static_cast<int64_t>(session.bridge.model().stale_drops[kTapPort]) - model_before;
+  harness.check(stale == 2 || (old_open && stale == 1),
+                name + ": TAP stale_drops rose by " + number(stale) + ", expected 2 (old answer and packet)" +
+                    (old_open ? " or 1 (packet only)" : ""));
+  harness.check(stale >= want && stale <= want + (old_open ? 1 : 0),
+                name + ": TAP stale_drops rose by " + number(stale) + ", the model's by " + number(want) +
+                    (old_open ? " with one more left open" : ""));
+  if (old_open) harness.note(name + ": the old ECHO " + (stale == 2 ? "had left" : "was dropped in") + " its framer");
   harness.check(after.payload[kTapResetDrops] == before.payload[kTapResetDrops],
                 name + ": TAP reset_drops rose by " +
                     number(static_cast<int64_t>(after.payload[kTapResetDrops]) - before.payload[kTapResetDrops]));
@@ -118,6 +125,7 @@ void echo_on_credits(Session& session, const CreditCase& item) {
   session.start(to_node(0, 0xF), start_flags(false, true, false, TMB_BG_SOLID));
   session.run({0, 1, 2, 3}, 400000);
   const Packet before = read_counters(session, name);
+  const uint32_t model_before = bridge.model().stale_drops[kTapPort];
   harness.require(harness.port_in().idle() && bridge.outstanding(kParallel) == 0 && bridge.outstanding(kTapPort) == 0,
                   name + ": traffic left before the analyses");
 
@@ -136,22 +144,26 @@ void echo_on_credits(Session& session, const CreditCase& item) {
     return static_cast<int64_t>((harness.port_in().words_sent() - words_base) / packet_words) - answered();
   };
 
-  // OLD ANSWER, dropped whenever it comes, so the model counts it at the reset. The injection
-  // alternates between the ports, so the old ECHO has left its framer once two more analyses are done.
-  // An early reset does not wait for them, and the counts show whether the ECHO had left.
+  // OLD ANSWER
+  // The injection alternates between the ports, so the old ECHO has left its framer once two more
+  // analyses are done, and its answer stays owed until the model is told or assumes that it arrived.
+  // The specification gives no time for the take, so an early reset may find the ECHO still in its
+  // framer, which drops it uncounted. Its count is then left open.
   const Packet old = bridge.request(to_node(0), TMB_OP_ECHO, {0x0DDC0DE0u, 0x0DDC0DE1u}, kTapPort);
   bridge.send(old, kTapPort);
   harness.step(kWordInFramer);
   const int64_t old_answers = answered();
   harness.require(item.early_reset || harness.wait_until([&] { return answered() >= old_answers + 2; }, 20000),
                   name + ": no RUN_RA answer after the old ECHO");
-  tap_reset(session, true, true);
+  if (item.early_reset) bridge.forget_outstanding(kTapPort);
+  tap_reset(session, true, false);
 
   // PACKET UNDER WAY
-  // The harness cannot see the injection, so the ECHO is known to be leaving from timing. With at
-  // least 17 analyses taken and not answered, node 0's command buffer (38 words in the design notes)
-  // holds at least 15 of them behind the one it runs, so the ECHO can take at most 8 of its words at
-  // once and then two per analysis. The injection alternates between the ports, so the ECHO's turn comes after at most one
+  // The harness cannot see the injection, so the ECHO is known to be leaving from timing. The size of
+  // node 0's command buffer is taken from the design notes (38 words), as the specification does not
+  // give it. With at least 17 analyses taken and not answered, the buffer holds at least 15 of them
+  // behind the one it runs, so the ECHO can take at most 8 of its words at once and then two per
+  // analysis. The injection alternates between the ports, so the ECHO's turn comes after at most one
   // more parallel command. Two answers after the ECHO is complete it has started, and it cannot have
   // left whole before the answers that follow.
   harness.require(bridge.peek_seq(kTapPort) == 0, name + ": TAP sequence not 0 after the reset");
@@ -164,28 +176,89 @@ void echo_on_credits(Session& session, const CreditCase& item) {
   harness.require(backlog >= 17, name + ": only " + number(backlog) + " RUN_RA commands in flight at the ECHO");
   harness.require(!harness.port_in().idle(), name + ": the parallel port has no RUN_RA left to send");
   const int64_t echo_answers = answered();
+
+  // The analyses in node 0's buffer and the one it runs were injected before the ECHO started to leave,
+  // because the injection takes a packet whole, and node 0 answers in command order. So the ECHO's
+  // answer is formed only after kBufferAhead more analyses. Two of margin cover a parallel answer's way
+  // to the host.
+  const int64_t ahead = echo_answers + kBufferAhead;
+  bridge.tap_on_way(echo, [&answered, ahead] { return answered() + 2 < ahead; });
   const int64_t leave_free = 38 - 2 * (backlog - 2);
   const int64_t leaving = (item.payload + 2 - std::max<int64_t>(leave_free, 0)) / 2;  // analyses until whole
   harness.require(harness.wait_until([&] { return answered() >= echo_answers + 2; }, 20000),
                   name + ": no RUN_RA answer after the ECHO");
   const uint64_t first_reset = harness.cycle();
-  for (int reset = 0; reset < 4; reset++) tap_reset(session, true, reset == 0);
+  for (int reset = 0; reset < 4; reset++) tap_reset(session, true, false);
   const int64_t during = answered() - echo_answers;
   harness.require(during + 1 < 2 + leaving,
                   name + ": " + number(during) + " analyses ended by the fourth reset, and the ECHO leaves whole after " +
                       number(2 + leaving));
+  harness.require(bridge.tap_waiting() && bridge.tap_wait_known(),
+                  name + ": the model does not wait with the ECHO's answer surely on its way (" + number(answered()) +
+                      " analyses answered, the ECHO's answer after analysis " + number(ahead) + ")");
   harness.note(name + ": " + number(backlog) + " analyses in flight, resets from " + number(first_reset) + " to " +
                number(harness.cycle()) + ", " + number(during) + " analyses ended by then");
 
+  // PACKET scanned while the analyses run, so that a NOP answered inside the wait is seen
   std::optional<Packet> nop;
   if (item.nop_in_wait) {
     nop = bridge.request(to_node(1), TMB_OP_NOP, {}, kTapPort);
     bridge.send(*nop, kTapPort);
   }
+  const size_t tap_arrivals = bridge.arrivals(kTapPort).size();
+  int64_t nop_after = -1;
+  const uint64_t limit = harness.cycle() + 2000000;
+  while (answered() < static_cast<int64_t>(analyses.size())) {
+    harness.require(harness.cycle() < limit, name + ": RUN_RA answers missing");
+    harness.tap().packet_scan(false, 0);
+    bridge.poll();
+    if (nop_after < 0 && bridge.arrivals(kTapPort).size() > tap_arrivals) nop_after = answered();
+  }
   for (const Packet& analysis : analyses) bridge.wait(analysis, 200000);
+  if (nop) {
+    harness.check(nop_after < 0 || nop_after + 2 >= ahead,
+                  name + ": the NOP was answered " + number(nop_after - echo_answers) +
+                      " analyses after the ECHO was complete, before its answer could reach the egress (" +
+                      number(kBufferAhead) + " analyses)");
+    harness.note(name + ": NOP answered " +
+                 (nop_after < 0 ? std::string("after the analyses")
+                                : number(nop_after - echo_answers) + " analyses after the ECHO was complete"));
+  }
+  harness.step(kRootToEgress);
+  bridge.tap_answers_at_egress();
   harness.port_in().gap = 0.25;
   new_session(session, nop, name);
-  check_two_stale(session, before, name);
+  check_two_stale(session, before, model_before, item.early_reset, name);
+}
+
+// Edges of fuse_select after every clock
+struct SelectEdges {
+  bool level = false;
+  std::vector<uint64_t> rises;
+  std::vector<uint64_t> falls;
+};
+
+std::shared_ptr<SelectEdges> watch_select(Harness& harness) {
+  auto edges = std::make_shared<SelectEdges>();
+  Harness* target = &harness;
+  harness.every_cycle([edges, target] {
+    const bool select = target->top().fuse_select;
+    if (select && !edges->level) edges->rises.push_back(target->cycle());
+    if (!select && edges->level) edges->falls.push_back(target->cycle());
+    edges->level = select;
+  });
+  return edges;
+}
+
+// Fuse transactions of a FUSE_PROGRAM of the model's repair registers: each signature word is
+// programmed into both copies and read back from both
+uint64_t program_transactions(ModelBridge& bridge) {
+  uint64_t words = 1;
+  for (int array = 0; array < bridge.build().arrays(); array++) {
+    const RepairRegister& repair = bridge.array(array).repair;
+    if (repair.row_valid[0] || repair.row_valid[1] || repair.col_valid[0] || repair.col_valid[1]) words += 2;
+  }
+  return 4 * words;
 }
 
 // A ROOT COMMAND WAITING AT THE INJECTION
@@ -198,13 +271,19 @@ void root_command_waiting(Session& session, bool pin, bool nop_in_wait) {
   const std::string name = std::string("SET_BUDGET waiting for the root, ") + (pin ? "trst_n" : "TMS") + " resets" +
                            (nop_in_wait ? ", NOP written during the wait" : "");
   const Packet before = read_counters(session, name);
+  const uint32_t model_before = bridge.model().stale_drops[kTapPort];
   const uint32_t budget = bridge.model().budget;
 
+  // The FUSE_PROGRAM runs until the last of its transactions ends, and its answer follows
+  const std::shared_ptr<SelectEdges> edges = watch_select(harness);
+  const uint64_t transactions = program_transactions(bridge);
+  auto running = [edges, transactions] { return edges->falls.size() < transactions; };
   const Packet program = bridge.request(to_root(), TMB_OP_FUSE_PROGRAM, {}, kTapPort);
   bridge.send(program, kTapPort);
   harness.require(harness.wait_until([&] { return harness.fuse_select(); }, 100000),
                   name + ": fuse_select did not rise after FUSE_PROGRAM");
-  for (int reset = 1; reset <= 3; reset++) tap_reset(session, pin, reset == 1);
+  bridge.tap_on_way(program, running);
+  for (int reset = 1; reset <= 3; reset++) tap_reset(session, pin, false);
 
   // The root runs one command at a time and a TAP root command is not held in its framer, so the
   // SET_BUDGET complete for 200 clocks has left its framer and waits for the root. It runs after the
@@ -212,9 +291,11 @@ void root_command_waiting(Session& session, bool pin, bool nop_in_wait) {
   const uint32_t new_budget = budget - 1 - static_cast<uint32_t>(harness.random_range(0, 15));
   const Packet set = bridge.request(to_root(), TMB_OP_SET_BUDGET, {new_budget}, kTapPort);
   bridge.send(set, kTapPort);
+  bridge.tap_on_way(set, running);
   harness.step(kWordInFramer);
-  harness.require(harness.fuse_busy() || harness.fuse_select(), name + ": the FUSE_PROGRAM ended before the fourth reset");
-  tap_reset(session, pin, true);
+  harness.require(running(), name + ": the FUSE_PROGRAM ended before the fourth reset");
+  tap_reset(session, pin, false);
+  harness.require(bridge.tap_waiting() && bridge.tap_wait_known(), name + ": the model does not wait after four resets");
 
   std::optional<Packet> nop;
   if (nop_in_wait) {
@@ -227,8 +308,13 @@ void root_command_waiting(Session& session, bool pin, bool nop_in_wait) {
   harness.check(!seen.payload.empty() && seen.payload[0] == new_budget,
                 name + ": READ_POWER shows budget " + (seen.payload.empty() ? std::string("none") : number(seen.payload[0])) +
                     " after the FUSE_PROGRAM, so the SET_BUDGET did not run");
+  harness.require(!running() && edges->falls.size() == transactions,
+                  name + ": FUSE_PROGRAM made " + number(static_cast<int64_t>(edges->falls.size())) +
+                      " fuse transactions, expected " + number(static_cast<int64_t>(transactions)));
+  harness.step(kRootToEgress);
+  bridge.tap_answers_at_egress();
   new_session(session, nop, name);
-  check_two_stale(session, before, name);
+  check_two_stale(session, before, model_before, false, name);
 }
 
 // TAP RESET SWEPT ACROSS THE TAKE OF A PACKET'S FIRST WORD
@@ -246,13 +332,6 @@ struct TakeResult {
   TakePoint point;
   int64_t seen = 0;  // clocks from the actual fall
   bool ran = false;
-};
-
-// Edges of fuse_select after every clock
-struct SelectEdges {
-  bool level = false;
-  std::vector<uint64_t> rises;
-  std::vector<uint64_t> falls;
 };
 
 // A reset this many clocks before the root is free drops the packet in its framer, and one this many
