@@ -30,6 +30,7 @@ constexpr int kResponseFrame = 4;  // sync, route, command and CRC
 constexpr int kRunRaCommands = 16;
 constexpr uint64_t kLeaveFramer = 200;
 constexpr uint64_t kOldCommandCycles = 400000;
+constexpr uint64_t kRootToEgress = 200;  // after a root answer is formed, for it to reach the egress
 
 // WAIT BOUND
 // Once the old answer has reached the egress, the first packet of the new session leaves its framer,
@@ -146,15 +147,15 @@ class HostBench {
   }
 
   // TAP RESETS
-  // The first, third and every odd reset pull trst_n low for 2 to 7 ns, the others take the TAP
-  // through Test-Logic-Reset with TMS. The model counts the TAP answers outstanding as stale when they have left the framer, and
-  // forgets them otherwise, as the reset drops them there.
+  // Resets alternate, starting with a trst_n pulse of 2 to 7 ns, then five TCK with TMS high.
+  // With outstanding_left the outstanding answers stay owed until they reach the egress, otherwise the
+  // model forgets them, as the reset drops their packets in the framer.
   void reset(bool outstanding_left) {
     if (!outstanding_left) bridge.forget_outstanding(kTapPort, true);
     if (resets_done % 2 == 0) {
-      bridge.tap_reset_pin(harness.random_range(2000, 7000), nullptr, outstanding_left);
+      bridge.tap_reset_pin(harness.random_range(2000, 7000));
     } else {
-      bridge.tap_reset_tms(nullptr, outstanding_left);
+      bridge.tap_reset_tms();
     }
     resets_done++;
   }
@@ -278,9 +279,11 @@ OldProgram start_program(HostBench& bench, bool behind_parallel, const std::stri
   } else {
     old.first_rise = rises;
   }
-  bench.send_request(to_root(), TMB_OP_FUSE_PROGRAM);
+  const Packet program = bench.send_request(to_root(), TMB_OP_FUSE_PROGRAM).packet;
   bench.harness.step(kLeaveFramer);
   bench.harness.require(bench.bridge.outstanding(kTapPort) == 1, name + ": the TAP FUSE_PROGRAM is not outstanding");
+  const size_t first = old.first_rise;
+  bench.bridge.tap_on_way(program, [&bench, first] { return !bench.program_end(first); });
   return old;
 }
 
@@ -292,6 +295,8 @@ uint64_t program_end(HostBench& bench, const OldProgram& old, const std::string&
                         name + ": the old FUSE_PROGRAM did not end");
   if (old.parallel) bench.harness.check(bench.bridge.wait(*old.parallel, 400000).status() == TMB_ST_OK,
                                         name + ": parallel FUSE_PROGRAM");
+  if (bench.harness.cycle() < *end + kRootToEgress) bench.harness.step(*end + kRootToEgress - bench.harness.cycle());
+  bench.bridge.tap_answers_at_egress();
   return *end;
 }
 
@@ -413,6 +418,10 @@ void ring_in_flight(HostBench& bench, uint32_t opcode, int resets) {
                 name + ": the parallel ROOT_STATUS was answered before the RUN_RA ahead of it");
   for (size_t index = 0; index + 1 < analyses.size(); index++) bridge.wait(analyses[index], 100000);
 
+  // The root command waited for the old command's answer at node 0
+  harness.step(kRootToEgress);
+  bridge.tap_answers_at_egress();
+
   // The new session from sequence 0, with nothing of the old answer
   harness.require(bridge.peek_seq(kTapPort) == 0, name + ": TAP sequence not 0 after the resets");
   const size_t arrivals = bridge.arrivals(kTapPort).size();
@@ -491,9 +500,12 @@ void resets_during_wait(HostBench& bench, const ResetSchedule& schedule) {
     left = false;
     if (reset == schedule.resets) break;
     if (what == Between::kRootStatus) {
-      bench.send_request(to_root(), TMB_OP_ROOT_STATUS);
+      const Packet status = bench.send_request(to_root(), TMB_OP_ROOT_STATUS).packet;
       left = !waiting;
-      if (left) owed.push_back(epoch);
+      if (left) {
+        owed.push_back(epoch);
+        bridge.tap_on_way(status, [&bench, &old] { return program_running(bench, old); });
+      }
     } else if (what == Between::kNop) {
       bench.send_request(to_node(0), TMB_OP_NOP);
     }
