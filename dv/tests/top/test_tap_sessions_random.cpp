@@ -748,7 +748,8 @@ void run_sessions(Harness& harness, bool long_form) {
   sessions.configure_all();
 
   // The CI form runs a fixed plan (a TAP FUSE_PROGRAM, a parallel FUSE_BOOT, a round with no held
-  // command, then a TAP FUSE_PROGRAM across nine resets). The long form draws its rounds.
+  // command, then a TAP FUSE_PROGRAM across nine resets). The long form draws 16 rounds and ends with
+  // the first round of that plan, whose last reset brings back the epoch of the held command.
   struct Plan {
     Scenario scenario;
     int resets;
@@ -766,6 +767,7 @@ void run_sessions(Harness& harness, bool long_form) {
       const Scenario scenario = static_cast<Scenario>(harness.random_range(0, 2));
       plans.push_back({scenario, static_cast<int>(harness.random_range(1, 9)), HeldKind::kDraw});
     }
+    plans.push_back({Scenario::kTapHolder, 4, HeldKind::kProgram});
   }
   const int core_round = long_form ? static_cast<int>(harness.random_range(1, plans.size() - 1)) : -1;
   for (size_t index = 0; index < plans.size(); index++) {
