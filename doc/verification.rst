@@ -521,15 +521,17 @@ reset or the clock after, and seeds 2 to 6 each do.
        the model's and its ``stale_drops`` stays zero
    * - ``tap_reset_epoch_wrap``
      - small build, a TAP answer held in the block (a FUSE_BOOT from the TAP, or a TAP ROOT_STATUS
-       waiting behind a parallel FUSE_BOOT) through three, four and five TAP resets. No word of the
-       old answer may come out, a NOP with sequence 0 is answered and ``stale_drops`` rises by one
-       (L4)
+       waiting behind a parallel FUSE_BOOT, its CRC word written once ``fuse_select`` has risen)
+       through three, four and five TAP resets. The model waits after four. No word of the old answer
+       may come out, a NOP with sequence 0 is answered and ``stale_drops`` rises by one (L4)
    * - ``tap_epoch_wait_host``
      - small build, four TAP resets while a TAP FUSE_PROGRAM waits behind a parallel one, so the TAP
        port waits. TAP packets sent meanwhile fill the framer up to the first reservation that does not
        fit, PACKET refuses exactly the word after the inbound FIFO's eight, and every packet is
-       answered after the wait, in order from sequence 0. The first answer must come within 400 clocks
-       and three PACKET scans of the last fall of ``fuse_select``. Also a TAP NOP queued at node 0
+       answered after the wait, in order from sequence 0. The model holds them too, and fails the test
+       when one is answered while the old FUSE_PROGRAM still runs. The first answer is expected within
+       400 clocks and three PACKET scans of the last fall of ``fuse_select`` (a bound of the testbench,
+       not of the specification). Also a TAP NOP queued at node 0
        behind 16 RUN_RA commands through four resets, with the parallel port's ring commands answered
        during the wait, and a new packet's last word written 3 TCK before and at the end of the wait.
        ``stale_drops`` rises by one for each old answer (L4)
@@ -563,9 +565,10 @@ reset or the clock after, and seeds 2 to 6 each do.
        The backlog and the RUN_RA answers show that the ECHO was leaving across the resets. Or a TAP
        FUSE_PROGRAM is held at the root by the slow fuse macro, and after three resets a TAP SET_BUDGET
        waits at the injection for the root when the fourth brings back the FUSE_PROGRAM's epoch.
-       READ_POWER must then show the new budget. Both answers are dropped and counted, no word comes
-       out, a NOP with sequence 0 (sent during or after the wait) is answered, every parallel command
-       is answered and ``stale_drops`` rises by exactly two
+       READ_POWER must then show the new budget. The model must wait after the fourth reset. Both
+       answers are dropped and counted, no word comes out, a NOP with sequence 0 (sent during or after
+       the wait) is answered, every parallel command is answered and ``stale_drops`` rises by exactly
+       two, as in the model. The ECHO case takes node 0's buffer size from the design notes
    * - ``tap_reset_take_sweep``
      - small build, long list, a TAP NOP (unicast or to all nodes) with sequence 0 held in its framer
        by the fence of a parallel FUSE_READ, and ``trst_n`` swept in 1 clock steps at four phases from
@@ -581,14 +584,18 @@ reset or the clock after, and seeds 2 to 6 each do.
        taken
    * - ``tap_epoch_wait_nop_past_parallel``
      - small build, the ECHO cases above with the new session's NOP written during the wait, while
-       the parallel port's RUN_RA commands are still injected past it (seed 1 in CI, seed 2 in the
-       long list)
+       the parallel port's RUN_RA commands are still injected past it, and PACKET is scanned until
+       they are answered. The NOP must not be answered before the ECHO's answer can have reached the
+       egress, 14 RUN_RA answers after the ECHO is in its framer. Two cases reset 200 clocks after the
+       old ECHO is whole, which may find it still in its framer, so ``stale_drops`` may rise by one or
+       two there (seed 1 in CI, seed 2 in the long list)
    * - ``tap_epoch_wait``, ``tap_epoch_wait_short``
      - small build (the short test on the large build too), a FUSE_PROGRAM from the TAP with the fuse
        macro busy for 1,200 ``fuse_clk`` periods per word, and one to nine TAP resets while the root
        runs it, at TCK of 27 to 50 MHz. Each reset is a ``trst_n`` pulse of 2 to 7 ns or five TCK with
        TMS high, followed by an IR scan that selects PACKET. A parallel ROOT_STATUS behind the
-       FUSE_PROGRAM is answered, and then 6,000 clocks of PACKET scans must return no word. A NOP with
+       FUSE_PROGRAM is answered, and then 6,000 clocks of PACKET scans must return no word. The model
+       must wait after four and eight resets. A NOP with
        sequence 0 is answered, the TAP port's ``stale_drops`` rises by exactly one, and every other
        counter and every fuse word equal the model's. The short test runs eight resets of both kinds
        and four of each kind (L4)
@@ -597,15 +604,17 @@ reset or the clock after, and seeds 2 to 6 each do.
        commands to its own half of the nodes, PACKET fetches paused at random, and TAP resets by
        ``trst_n`` (2 to 80 ns) or TMS in bursts of 4, 8, 5 and 9, some in the first clocks after the
        previous one, with whole and partial packets sent in the first TCK cycles after a reset. A
-       FUSE_PROGRAM, the fuse macro busy at least 1,200 ``fuse_clk`` periods per word, or a FUSE_BOOT
-       holds the root through a burst, sent from the TAP or from the parallel port with a TAP root
-       command waiting behind it, so the epoch wraps with its answer on its way. Every answer, the
-       counters with ``stale_drops`` exact, and the fuse words equal the model's. A packet held by a
-       wait must not be answered before the old answer has reached the egress, and both ports answer a
-       NOP at the end (L4)
+       FUSE_PROGRAM from the TAP, the fuse macro busy at least 1,200 ``fuse_clk`` periods per word,
+       holds the root through the bursts of 4 and 9, and a FUSE_BOOT from the parallel port, with a TAP
+       root command waiting behind it or parallel ring commands, through the burst of 8, so the epoch
+       wraps with an answer on its way. Every answer, the counters with ``stale_drops`` exact, and the
+       fuse words equal the model's. A packet held by a wait must not be answered before the old
+       answer has reached the egress, and the model must have waited and had a held packet answered.
+       Both ports answer a NOP at the end (L4)
    * - ``tap_sessions_random_long``
-     - small build, long list, the same over 16 rounds of random kinds with bursts of 1 to 9 resets, and
-       one core reset in the middle of the traffic
+     - small build, long list, the same over 16 rounds of random kinds with bursts of 1 to 9 resets,
+       the held command drawn, then the first round of the short test, and one core reset in the middle
+       of the traffic. A packet held by a wait must also have been dropped by a later reset
    * - ``idle_change_under_way``
      - small build, SET_IDLE from the TAP while a parallel packet waits for its fourth word. A raised
        limit gives the packet up at the same gap from its last word as a limit set beforehand, and a
