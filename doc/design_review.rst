@@ -10,9 +10,10 @@ or run that exercises each case.
 A test named alone is a top-level test of the CI list (``make test``). Benches, proofs, the protocol
 models and the long list (``make test-top-long``) are named as such. Every bench and every top-level
 test of the CI list named below passed in the last CI run that the test plan records, and none of
-them is on the list of known failures, except where a row says so. The protocol models
-(``make model``) and the long list run outside CI, and each row that names one of them says what is
-known of it.
+them is on the list of known failures, except where a row says so. The long-list tests named below
+passed in the last whole run of the long list, which came before the last changes to the TAP epoch
+tests, and the changed tests passed again on their own. The protocol models (``make model``) run
+outside CI, and each row that names one of them says what is known of it.
 
 First review
 ------------

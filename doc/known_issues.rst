@@ -25,16 +25,22 @@ The ECC addition is built as the specification states, and these points are open
 Sign-off not complete
 ---------------------
 
-- The long list (``make test-top-long``) and the checkers' run of the CI list in the team's simulator
-  (``make sim-checkers-ci``) have not been run whole on the RTL with the TAP epoch mend, so the
-  README's figures from the long list come from the RTL before it.
-- ``.ci/run`` pinned to 2 cores has not been run since the ECC addition. Before it, the run took 80
-  minutes 6 s against 90 minutes. The ECC tests, slice shapes, TAP reset sweeps and mutant rows added
-  about 1,100 s of processor time since, so the 2-core run may now pass its limit.
-- ``.ci/run`` misses its aim of 9,000 s of processor time. It took 9,014 s before the TAP epoch tests
-  and mutants M62 and M63 joined the CI list, and they add to it. Its time on an idle 8-core machine,
-  against half an hour, has not been measured with them, because its last run shared the machine
-  with other sign-off runs.
+- The last whole run of the long list (``make test-top-long``) and the checkers' run of the CI list
+  in the team's simulator (``make sim-checkers-ci``) were made before the last changes to the TAP
+  epoch checkers and tests. The changed tests ran again on their own in Verilator, and the new
+  checker assertions have not run in the team's simulator.
+- In the last long-list run, on a machine loaded about twice over, ``repair_rate_top`` and
+  ``tap_reset_pin_sweep_answers`` seed 2 reached the wall-clock guard of 3,600 s. Both passed when
+  run again alone beside other work, ``repair_rate_top`` in 3,461 s (2,885 s of processor time) and
+  the sweep in 3,282 s (2,651 s), so both come within a few minutes of the guard even at a light
+  load.
+- ``.ci/run`` misses its 90 minutes on 2 cores. Pinned to 2 cores (``taskset -c 0,1``) while the
+  long list ran on the other six, its test stage alone had run 112 minutes when the run was stopped,
+  with the top-level tests taking 4,794 s of wall and 9,465 s of processor time. The best whole
+  2-core run, before the ECC addition, took 80 minutes 6 s.
+- ``.ci/run`` misses its half hour on 8 cores and its 9,000 s of processor time. Its last run took
+  47 minutes 7 s and 17,533 s beside one other test job. The top-level tests take 8,946 s of it, the
+  slice bench 1,850 s and the mutants 4,390 s. The CI list has not been cut to meet the aim.
 - The core port delays count from the clock at a leaf of the block's own tree (the last flop of the
   core reset synchronizer), on the reasoning that the flops outside sit on the same chip clock tree.
   The routed block keeps 30.77 ps of input hold and 37.03 ps of output hold at ``BC`` (``make pnr``),

@@ -765,11 +765,14 @@ proved equal to it module by module and give the same synthesis results.
        repaired
      - ``make test-ra-long``
 
-The last whole ``make test-top-long`` on plain builds, on the RTL before the TAP epoch mend with
-``TOP_JOBS=5`` on a machine shared with other runs, passed 173 runs with one known failure
-(``scan_efficiency_status_reads``) in 99 minutes 52 s and about 22,000 s of processor time. The
-figures of the table above that come from it are the same as in the run before the TAP reset sweeps
-joined the list. The last run of the long list inside ``make coverage-long``, on the coverage builds,
+The last whole ``make test-top-long`` on plain builds ran on the RTL with the TAP epoch unit, before
+the last changes to the TAP epoch checkers and tests, with ``TOP_JOBS=6`` on a machine shared with
+other runs. Of its 195 runs 192 passed, ``scan_efficiency_status_reads`` failed as listed, and two
+runs reached the wall-clock guard of 3,600 s with no failure seen: ``repair_rate_top`` (large build)
+after 2,074 s of processor time and ``tap_reset_pin_sweep_answers`` seed 2 after 2,211 s. Both ran
+again alone beside other work, and the README gives the results. The changed TAP epoch tests ran
+again on their own on every seed of both lists, on the small build, and passed. The run
+took 3 hours 40 minutes. The last run of the long list inside ``make coverage-long``, on the coverage builds,
 was made on an earlier RTL, before the changes to the march sequencer, the TAP bridge, the egress
 and the injection, and passed 147 runs with the same known failure.
 
@@ -1193,15 +1196,13 @@ The longer runs stay outside CI:
   their full counts,
 - ``make formal-long`` runs the deeper proofs, and ``make coverage-long`` reports the large build.
 
-The last run of ``.ci/run``, on a clean clone of the RTL and tests with the TAP epoch mend with an
-empty home folder, passed every stage. It shared the machine's 8 cores throughout with four jobs of
-the long list and the checkers' run in the team's simulator (those at the lowest priority from its
-eleventh minute on), so it took 60 minutes 23 s against half an hour and 18,890 s of processor time
-against 9,000 s. Processor time also grew under that load, ``ecc_view_march_c`` on the large build
-taking 506 s against 236 s in the run before, so these figures do not show what an idle machine
-takes, and the known issues list the miss. The run before the mend's tests, on a less loaded machine,
-took 25 minutes 9 s and 9,014 s. The 2-core column comes from the run pinned to 2 cores
-(``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s, and has not been repeated.
+The last run of ``.ci/run``, on a clean clone with an empty home folder, passed every stage in 47
+minutes 7 s and 17,533 s of processor time, against half an hour and 9,000 s. It shared the machine
+with one large-build test of the long list and nothing else, so these are the run's own figures, and
+the known issues list the miss. The 2-core column comes from the run pinned to 2 cores
+(``taskset -c 0,1``) before the ECC addition, which took 80 minutes 6 s. A later 2-core run, with the
+TAP epoch unit and its tests and the long list on the other six cores, was stopped in its test stage
+after 112 minutes, its top-level tests having taken 4,794 s of wall and 9,465 s of processor time.
 
 .. list-table:: CI stages, wall and processor seconds
    :header-rows: 1
@@ -1214,58 +1215,58 @@ took 25 minutes 9 s and 9,014 s. The 2-core column comes from the run pinned to 
      - 2 cores before the ECC addition, processor
    * - lint
      - pass
-     - 355
-     - 129
+     - 173
+     - 109
      - 66
      - 86
    * - elab
      - pass
-     - 19
-     - 5
+     - 10
+     - 4
      - 4
      - 4
    * - test
      - pass, 5,676 checks
-     - 2,536
-     - 13,391
+     - 1,826
+     - 12,279
      - 3,655
      - 6,688
    * - coverage-report
      - pass, small build 98.54% of lines, 98.06% of branches, 300 of 303 cover points and 3 known misses
-     - 36
-     - 35
+     - 26
+     - 26
      - 16
      - 17
    * - formal
      - pass, 31 proofs
-     - 1,682
-     - 809
+     - 1,163
+     - 724
      - 244
      - 478
    * - mutants
      - pass, 56 rows: 50 killed, 4 proved equivalent, 2 waived
-     - 1,086
-     - 4,519
+     - 1,001
+     - 4,390
      - 821
      - 1,555
 
 On 8 cores lint, elab and the proofs run one after another beside the tests, so their wall times
-overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 9,653 s
-of processor time and the slice bench 1,967 s. The longest top-level test, ``ecc_view_march_c`` on the
-large build, ran 809 s of its 3,600 s limit. Mutants M61 and M63 rebuild most of the small harness
-in their copies, and M63 alone took 579 s. Before the ECC addition the top-level tests took
+overlap the test stage's. In the test stage of the last 8-core run the top-level tests took 8,946 s
+of processor time and the slice bench 1,850 s. The longest top-level test, ``ecc_view_march_c`` on the
+large build, ran 754 s of wall time of its 3,600 s limit. Mutants M61 and M63 rebuild most of the
+small harness in their copies, and M63 alone took 589 s. Before the ECC addition the top-level tests took
 4,870 s on 2 cores, and an earlier 2-core run, before the assertion-control answers were kept and the
 mutants reused the test stage's builds, took 104 minutes 20 s and 11,723 s of processor time.
 
 Sign-off simulation
 -------------------
 
-These runs are outside CI and described in tools/README.rst. The small-build harness, built by the
-team's simulator with every bound checker, passed all 112 runs of the small build's CI list on the
-RTL before the TAP epoch mend (``make sim-checkers-ci``), with no assertion message in the log. The
-list then gained the TAP reset sweeps, whose four passing CI forms ran in the same way (``make
-sim-checkers``). The CI list has not been run whole in this way on the mended RTL. The large build's former
-CI list passed in the same way once, before the ECC addition.
+These runs are outside CI and recorded in Tools. The small-build harness, built by the team's
+simulator with every bound checker, passed all 122 runs of the small build's CI list on the RTL with
+the TAP epoch unit (``make sim-checkers-ci``), with no assertion message in the log. That run came
+before the session checker's drop check, the epoch checker's reset and bound checks and the last
+changes to the TAP epoch tests, which have run only in Verilator. The large build's former CI list
+passed in the same way once, before the ECC addition.
 
 The small build's synthesized netlist, the one that was laid out, passes ``smoke``, ``diag_full_rate``
 and ``ecc_gate_traffic`` in the harness with the PDK's cell models and behavioural macro models (``make

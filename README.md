@@ -156,16 +156,16 @@ with no recorded figure says so.
 | synthesized netlist of the small build (the netlist that was laid out) | one top-level test passes, every control output known after reset from X | met. `smoke`, `diag_full_rate` and `ecc_gate_traffic` (ECC functional traffic with injected single and double errors) pass, and the netlist leaves reset from X with all thirteen control outputs known, `irq_ecc` included, and finishes boot 2,334 clocks after reset. The large build's netlist has not been simulated | `make gate-small` |
 | March C- on the 4,096-word array, large build | 10N plus at most 32 cycles from START to DONE, in both views | met. 10N+29 (40,989 cycles from the START's last word entering the port to `irq_done`) in the raw view in diagnosis mode and the repaired view in production mode | `make test` (`march_c_budget`) |
 | repair rate on 20,000 random repairable fault maps from a fixed seed | at least 99% of the exhaustive solver | 99.88% (24 maps missed, each needing a failing spare line), on an earlier RTL whose redundancy search and bench are unchanged | `make test-ra-long` |
-| repair rate through analysis, repair and rerun at top level, large build | at least 99% of the exhaustive solver | met. 320 of 320 solver-repairable maps repaired (100.00%), `repair_rate_top` in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`repair_rate_top`) |
+| repair rate through analysis, repair and rerun at top level, large build | at least 99% of the exhaustive solver | met. 320 of 320 solver-repairable maps repaired (100.00%), `repair_rate_top`, run alone after it reached the wall-clock guard in the last whole run of the long list (listed) | `make test-top-long` (`repair_rate_top`) |
 | frame lock after 100,000 corrupted packets per port | at least 99.9% within two longest packets (520 words) | met as the bench counts, to the sync word of the first good packet accepted: 100.000% on both ports of the large build, worst 507 words on the parallel port and 277 on the TAP port. Counted to that packet's CRC word instead, 99.670% on the parallel port (worst 748 words), below the target (listed), and 100.000% on the TAP port (worst 284). Measured on an earlier RTL whose framers and bench are unchanged | `make test-framer-long` |
-| scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured. Both tests ran in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
-| full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | met. 100.1% at the reset budget of 2048, 100.2% at 1000 and 100.6% at 4096, `full_run_bound` in the last whole run of the long list, on the RTL before the TAP epoch mend (not yet repeated, listed) | `make test-top-long` (`full_run_bound`) |
-| lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI run lint and elab passed and the tests passed 5,676 checks, with no known failure on the CI list. In the last whole run of the long list, on the RTL before the TAP epoch mend, 173 runs passed and `scan_efficiency_status_reads` fails, for the scan target above (listed) | `make lint`, `make elab`, `make test` |
+| scan load, large build, MISR unload | at least 95% of the bus's payload bits | 97.50% with 512-bit chains and 95.66% with 64-bit chains. With a READ_STATUS from the TAP as often as it carries one, 97.45% and 94.85% (missed, listed). Compare-mode unload is not measured. Both tests ran in the last whole run of the long list | `make test-top-long` (`scan_efficiency`, `scan_efficiency_status_reads`) |
+| full large-build run | at most 110% of the model's lower bound, at the reset budget and two others | met. 100.1% at the reset budget of 2048, 100.2% at 1000 and 100.6% at 4096, `full_run_bound` in the last whole run of the long list | `make test-top-long` (`full_run_bound`) |
+| lint, elaboration and tests | Verilator `-Wall` and slang clean, no unintended latch, loop, undriven or multiply driven net, every self-checking test passing | in the last CI run lint and elab passed and the tests passed 5,676 checks, with no known failure on the CI list. In the last whole run of the long list 192 of 195 runs passed, `scan_efficiency_status_reads` fails for the scan target above, and `repair_rate_top` and `tap_reset_pin_sweep_answers` seed 2 reached the 3,600 s wall-clock guard on a loaded machine (listed) | `make lint`, `make elab`, `make test` |
 | line and branch coverage | 90% of lines and of branches, and the test plan's cover points | met. Small build in CI: 98.54% of lines (879 of 892) and 98.06% of branches (1,617 of 1,649), 300 of 303 cover points hit and the 3 others listed as known misses. Large build over the CI and long lists, on an earlier RTL (not repeated, listed): 98.17% of lines and 97.78% of branches (1,589 of 1,625), 291 of 295 points hit and 4 known misses | `make coverage`, `make coverage-long` |
 | formal proofs | the properties simulation misses most easily, a bounded proof stating its depth | the 31 proofs of the CI list passed in the last CI run, the TAP epoch unit's among them (depths in Formal proofs, Results). Of `make formal-long`, all nine proofs passed on an earlier RTL whose asynchronous FIFO, ring router, merge table and framer are unchanged, among them `ring_router:path_small` to depth 16 in 638 s and `ring_router:tails_deep` to depth 20 in 550 s | `make formal`, `make formal-long` |
 | mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 56 rows: 50 killed by their tests, 4 proved equivalent, 2 waived (rows that do not elaborate), in the last CI run | `make mutants` |
 | protocol models | each model within five minutes | the ring model took 250 s of its 300 s limit (4,477,587 states) and the pipeline model 60 s (902,427 states), with `rumur` installed by the target. Both models' results are in Protocol models, Running the models. The models are unchanged since that run, and the ring model leaves out TAP resets and epochs | `make model` |
-| CI time | half an hour on 8 cores, 90 minutes on 2 cores, at most 9,000 s of processor time | not shown met by the last run. It took 60 minutes 23 s on 8 cores and 18,890 s of processor time on a machine shared throughout with the long list (four jobs) and the checkers' run in the team's simulator, so its figures are not those of an idle machine (missed, listed). The run before the TAP epoch mend's tests took 25 minutes 9 s and 9,014 s. The 2-core run has not been repeated since the ECC addition (80 minutes 6 s with 8,828 s before it, listed). Stage figures in doc/verification.rst | `.ci/run` |
+| CI time | half an hour on 8 cores, 90 minutes on 2 cores, at most 9,000 s of processor time | missed (listed). The last run took 47 minutes 7 s on 8 cores and 17,533 s of processor time, beside one other test job. A 2-core run was stopped after 112 minutes in its test stage, while the long list ran on the other six cores. The best whole 2-core run, before the ECC addition, took 80 minutes 6 s. Stage figures in Verification, Continuous integration | `.ci/run` |
 
 The CI figures come from runs of `.ci/run` on clean clones, and the other figures from
 the runs that the timing notes, the formal proofs document and the test plan describe. Every missed
